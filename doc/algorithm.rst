@@ -1,0 +1,231 @@
+.. =============================================================================
+.. algorithm.rst : bit-exact algorithm and error budget
+.. =============================================================================
+
+=========================
+Sungrebe-OF Algorithm
+=========================
+
+1 Overview
+==========
+
+Sungrebe-OF estimates the motion from a previous frame I1 to a new frame I2 by
+coarse-to-fine Horn-Schunck with warping. Every operation below is defined on
+integers, so the result of a job is fully determined by its descriptor, the
+frames and the PYR_LEVELS build parameter. It does not depend on NUM_STAGES,
+MAX_WIDTH, memory latency or bus back-pressure.
+
+The gradient and averaging operators follow B. K. P. Horn and B. G. Schunck,
+"Determining Optical Flow" (1981), sections 7 and 8, as restated in
+"Systolic Array Based Architecture for Optical Flow Computation", section 2.
+The iteration-invariant terms are formed once per pixel per level, as that
+paper's processor does.
+
+Notation used in this document is listed below.
+
+========================  =====================================================
+Symbol                    Meaning
+========================  =====================================================
+``a >> k``                arithmetic shift right (floor division by 2^k)
+``rnd(a, k)``             ``(a + 2^(k-1)) >> k``, round half up, for k > 0
+``sat(a, n)``             clamp a to the signed n-bit range
+``clamp(a, lo, hi)``      min(max(a, lo), hi)
+``W, H``                  width and height of the current level
+========================  =====================================================
+
+2 Pyramid
+=========
+
+Level 0 is the frame. Level l+1 has width ``ceil(W/2)`` and height
+``ceil(H/2)`` of level l. Its pixel (x, y) is
+
+.. code-block:: text
+
+   k = (1, 4, 6, 4, 1)
+   S = sum over i, j in 0..4 of k[i] * k[j] * L(clamp(2x+i-2, 0, W-1), clamp(2y+j-2, 0, H-1))
+   out = (S + 128) >> 8
+
+where L is level l as stored (8 bits). A job builds levels 1 to PYR_LEVELS-1
+of the new frame only. Levels of the previous frame were built by the job
+before, or by a pyramid-only job.
+
+3 Level processing
+==================
+
+Levels are processed from PYR_LEVELS-1 down to 0. At level l, I1 is level l of
+the previous frame and I2 is level l of the new frame. The iteration count of
+level l is ``n(l)``, 1 to 64, from the descriptor.
+
+3.1 Initial flow
+----------------
+
+Flow values are signed 16-bit with 7 fractional bits (Q8.7), one LSB being
+1/128 pixel. At the coarsest level the initial flow w is zero. At a finer level
+with coarse flow c of size (Wc, Hc), where ``Wc = ceil(W/2)``:
+
+.. code-block:: text
+
+   x0 = x >> 1        x1 = min(x0 + (x & 1), Wc - 1)
+   y0 = y >> 1        y1 = min(y0 + (y & 1), Hc - 1)
+   S  = c(x0,y0) + c(x1,y0) + c(x0,y1) + c(x1,y1)        (per component)
+   w  = sat(rnd(S, 1), 16)
+
+This is the bilinear upsample on the same grid, doubled.
+
+3.2 Warped image
+----------------
+
+For each pixel (x, y) of the level, with w = (wu, wv):
+
+.. code-block:: text
+
+   X  = x * 128 + wu          Y  = y * 128 + wv          (signed)
+   ix = X >> 7                iy = Y >> 7
+   fx = X & 127               fy = Y & 127
+   xa = clamp(ix, 0, W-1)     xb = clamp(ix + 1, 0, W-1)
+   ya = clamp(iy, 0, H-1)     yb = clamp(iy + 1, 0, H-1)
+   P  = (128-fx)(128-fy) I2(xa,ya) + fx(128-fy) I2(xb,ya)
+      + (128-fx) fy I2(xa,yb)      + fx fy I2(xb,yb)
+   J  = (P + 2048) >> 12
+
+J is the warped sample I2w in unsigned Q8.2 (0 to 1020).
+
+3.3 Gradients
+-------------
+
+Let ``A(x,y) = 4 * I1(x,y)`` and ``B(x,y) = J(x,y)``, both in Q8.2, with any
+coordinate past the right or bottom edge replaced by W-1 or H-1. With
+``x' = min(x+1, W-1)`` and ``y' = min(y+1, H-1)``:
+
+.. code-block:: text
+
+   Ex = A(x',y) - A(x,y) + A(x',y') - A(x,y') + B(x',y) - B(x,y) + B(x',y') - B(x,y')
+   Ey = A(x,y') - A(x,y) + A(x',y') - A(x',y) + B(x,y') - B(x,y) + B(x',y') - B(x',y)
+   Et = B(x,y) - A(x,y) + B(x',y) - A(x',y) + B(x,y') - A(x,y') + B(x',y') - A(x',y')
+
+Each is the Horn-Schunck average of four first differences, scaled by 16
+(4 fractional bits) and exact in 13 signed bits.
+
+3.4 Invariant terms
+-------------------
+
+The constant term and the reciprocal are formed once per pixel per level.
+
+.. code-block:: text
+
+   C = sat(rnd(128 * Et - Ex * wu - Ey * wv, 6), 23)      (5 fractional bits)
+   D = ALPHA2 + Ex^2 + Ey^2                               (26 bits, D >= 1)
+
+ALPHA2 is in units of Ex^2, that is 1/256 grey level squared. A written zero
+is stored as one.
+
+The reciprocal of D is held as a 5-bit exponent e and a 10-bit mantissa m,
+meaning ``1/D ~ (1024 + m) * 2^-(e + 11)``. It is computed by a table and one
+Newton step:
+
+.. code-block:: text
+
+   e  = index of the most significant one of D              (0..25)
+   N  = D << (25 - e)                                       (26 bits, bit 25 set)
+   i  = N[24:19]                                            (table index)
+   q  = N[25:10]                                            (1.15 mantissa)
+   y0 = T[i],  T[i] = floor(2^19 / (129 + 2i) + 1/2)        (0.12, 2056..4064)
+   p  = q * y0                                              (scale 2^27)
+   d  = (2^28 - p) >> 11                                    (scale 2^16)
+   y1 = y0 * d                                              (scale 2^28)
+   s  = clamp((y1 + 2^16) >> 17, 1024, 2047)
+   m  = s - 1024
+
+The 64-bit invariant record packs the four terms, with bit 0 the least
+significant bit of Ex. Its fields are listed below.
+
+=========  ======  ============================================
+Bits       Field   Format
+=========  ======  ============================================
+12:0       Ex      signed, 4 fractional bits
+25:13      Ey      signed, 4 fractional bits
+48:26      C       signed, 5 fractional bits
+58:49      m       reciprocal mantissa
+63:59      e       reciprocal exponent
+=========  ======  ============================================
+
+3.5 Jacobi iteration
+--------------------
+
+The total flow u is initialized to w. Iteration k (1 to n(l)) computes every
+pixel from the flow of iteration k-1. Neighbours outside the level are replaced
+by the nearest pixel inside it (edge replication).
+
+.. code-block:: text
+
+   Au = 2 (uN + uS + uW + uE) + (uNW + uNE + uSW + uSE)          (20 bits)
+   Ug = rnd(Au * 87381, 16)                  (ubar, 11 fractional bits)
+   ub = sat(rnd(Ug, 4), 16)                  (ubar, Q8.7)
+   (Av, Vg, vb likewise for v)
+
+   Nr = Ex * ub + Ey * vb + 64 * C                               (2^-11 grey)
+   t  = sat(Nr * (1024 + m) * 2^(4 - e), 32)                     (2^-18 / grey)
+        where for e > 4 the shift is rnd(., e - 4)
+   cu = sat(rnd(Ex * t, 11), 20)                                 (2^-11 px)
+   cv = sat(rnd(Ey * t, 11), 20)
+   Ug' = Ug - cu
+   Vg' = Vg - cv
+   u'  = sat((Ug' + d(x, y, k)) >> 4, 16)
+   v'  = sat((Vg' + d(x, y, k)) >> 4, 16)
+
+The constant 87381 is ``round(2^20 / 12)``, so Ug is the Horn-Schunck
+neighbour average (1/6 on edges, 1/12 on corners) with four guard bits.
+
+The last step rounds the 11-fractional-bit result to Q8.7 with an ordered
+dither instead of a fixed half. The dither is taken from the 4x4 Bayer matrix,
+indexed by the pixel and the iteration:
+
+.. code-block:: text
+
+   Bayer = ((0, 8, 2, 10), (12, 4, 14, 6), (3, 11, 1, 9), (15, 7, 13, 5))
+   d(x, y, k) = Bayer[(y + k) & 3][(x + (k >> 2)) & 3]
+
+A fixed half would drop every update smaller than half an LSB, so a smooth
+flow field with a second difference of one LSB would never move. Over any 16
+consecutive iterations a pixel sees every threshold once, so the rounding is
+unbiased on average, and the result remains independent of how the iterations
+are split into passes.
+
+3.6 Level result
+----------------
+
+The flow after n(l) iterations is the level result. It is the coarse flow of
+level l-1, and at level 0 it is the job's output.
+
+4 Error budget
+==============
+
+The widths above follow from the ranges listed below. Each narrowing either is
+exact over the full input range or rounds and saturates.
+
+==============  =====================  ========================================
+Quantity        Width                  Range and reason
+==============  =====================  ========================================
+J (I2w)         10 unsigned, 2 frac    Two fractional bits keep the warp
+                                       rounding error below the frame noise.
+Ex, Ey, Et      13 signed, 4 frac      Exact: four differences of Q8.2 values,
+                                       at most 4080.
+C               23 signed, 5 frac      Covers 128*Et + Ex*wu + Ey*wv at full
+                                       flow range (+-130815 grey) without
+                                       saturation.
+D               26 unsigned            ALPHA2 < 2^24 plus two squares < 2^24.
+Reciprocal      10 + 5 bits            11 significant bits, relative error
+                                       below 2^-11.
+Ug, Vg          20 signed, 11 frac     Average of 16-bit values, plus four
+                                       guard bits.
+Nr              32 signed, 11 frac     Two 29-bit products plus 64*C.
+t               32 signed, 18 frac     Saturates only where Ex*t exceeds the
+                                       flow range for every nonzero Ex.
+cu, cv          20 signed, 11 frac     Saturates only where u' saturates.
+u, v            16 signed, 7 frac      Storage format.
+==============  =====================  ========================================
+
+The accuracy of the integer model against a float64 model of the same
+algorithm is measured by ``make test`` on the scene set of the verification
+plan. The float64 model builds its own pyramid from the frames without
+rounding, so the budget includes the 8-bit storage of the pyramid levels.

@@ -1,0 +1,296 @@
+.. =============================================================================
+.. interface.rst : ports, registers, descriptor and memory formats
+.. =============================================================================
+
+=================================
+Sungrebe-OF Interface Datasheet
+=================================
+
+1 Ports
+=======
+
+The block has one clock and one synchronous active-low reset. The APB4
+subordinate, the AXI4 manager and the interrupt are all synchronous to
+``clk_i``. The ports of ``sgof_top`` are listed below.
+
+=============  ====  =====  ==================================================
+Port           Dir   Width  Description
+=============  ====  =====  ==================================================
+clk_i          in    1      Clock for engine, APB and AXI
+rst_ni         in    1      Synchronous reset, active low
+psel_i         in    1      APB select
+penable_i      in    1      APB enable
+pwrite_i       in    1      APB write
+paddr_i        in    12     APB byte address, bits 1:0 ignored
+pwdata_i       in    32     APB write data
+pstrb_i        in    4      APB write strobes
+pprot_i        in    3      APB protection, ignored
+prdata_o       out   32     APB read data
+pready_o       out   1      APB ready
+pslverr_o      out   1      APB error
+m_axi_aw*      out          AW channel: awid 4, awaddr 32, awlen 8, awsize 3,
+                            awburst 2, awlock 1, awcache 4, awprot 3, awqos 4,
+                            awvalid 1; awready in
+m_axi_w*       out          W channel: wdata 128, wstrb 16, wlast 1, wvalid 1;
+                            wready in
+m_axi_b*       in           B channel: bid 4, bresp 2, bvalid 1; bready out
+m_axi_ar*      out          AR channel: as AW
+m_axi_r*       in           R channel: rid 4, rdata 128, rresp 2, rlast 1,
+                            rvalid 1; rready out
+irq_o          out   1      Level interrupt, registered
+=============  ====  =====  ==================================================
+
+The AXI ports are named ``m_axi_<channel><signal>_<dir>`` (for example
+``m_axi_awaddr_o``). Every burst is INCR with AWSIZE and ARSIZE of 4 (16 bytes),
+AWCACHE and ARCACHE 0011, and PROT, LOCK and QOS zero.
+
+1.1 APB behaviour
+-----------------
+
+Every APB transfer completes with PREADY high in its access phase, with no
+wait states. A write with a PSTRB bit low leaves that byte of the register
+unchanged. PSLVERR is raised for an access outside the register map and for a
+refused push (section 4.2). While ``rst_ni`` is low, PREADY is low.
+
+1.2 AXI behaviour
+-----------------
+
+Read data of different channels may return in any order and interleave, and
+the block holds RREADY high while any read is outstanding. A write burst is
+issued only when all of its data is buffered, and W beats follow AW order. At
+most eight read bursts and eight write bursts are outstanding. While
+``rst_ni`` is low, every VALID and READY output is low. The AXI subordinate is
+expected to be reset with the block. A burst never crosses a 4 KB boundary or
+the end of a row, and never leaves the window of the buffer it serves
+(section 5.3).
+
+The read IDs are listed below. Every write uses AWID 0.
+
+====  ======================================================================
+ID    Stream
+====  ======================================================================
+0     read channel 0: new frame (pyramid pass), I1 (first pass), flow (later
+      passes)
+1     read channel 1: coarse flow (first pass), invariant records (later
+      passes)
+2     I2 cache line fills (first pass)
+====  ======================================================================
+
+2 Registers
+===========
+
+All registers are 32 bits wide at word-aligned offsets. The register map is
+listed below. Offsets not listed read as zero, ignore writes and raise
+PSLVERR.
+
+======  ==============  ======  ===========================================
+Offset  Name            Access  Description
+======  ==============  ======  ===========================================
+0x000   ID              RO      0x5347_4F46
+0x004   CONFIG          RO      Build parameters
+0x008   CTRL            WO      Push, abort and clear commands, read 0
+0x00C   STATUS          RO      Engine state
+0x010   STICKY          W1C     Refused-push flags
+0x014   IRQ_STATUS      W1C     Interrupt causes
+0x018   IRQ_ENABLE      RW      Interrupt mask, reset 0
+0x020   CPL_INFO        RO      Head of the completion FIFO
+0x024   CPL_ADDR        RO      First failing address of the head record
+0x028   CPL_CYCLES      RO      Cycle count of the head record
+0x02C   CPL_POP         WO      Any write pops the head record
+0x040   PREV_BASE       RW      Previous frame, level 0
+0x044   PREV_STRIDE     RW      Previous frame stride in bytes
+0x048   NEW_BASE        RW      New frame, level 0
+0x04C   NEW_STRIDE      RW      New frame stride in bytes
+0x050   PREV_PYR_BASE   RW      Pyramid buffer of the previous frame
+0x054   NEW_PYR_BASE    RW      Pyramid buffer of the new frame
+0x058   FLOW_BASE       RW      Output flow buffer
+0x05C   FLOW_STRIDE     RW      Output flow stride in bytes
+0x060   WORK_BASE       RW      Work buffer
+0x064   SIZE            RW      Bits 15:0 width, 31:16 height
+0x068   ALPHA2          RW      Bits 23:0, units of 1/256 grey level squared
+0x06C   ITERS           RW      Bits 6:0, 14:8, 22:16, 30:24 iterations of
+                                levels 0 to 3
+0x070   TAG             RW      Bits 15:0 software tag, bit 16 pyramid-only
+======  ==============  ======  ===========================================
+
+The registers from 0x040 to 0x070 are the staging registers. They reset to
+zero and are not used by a job until they are pushed.
+
+The fields of CONFIG, CTRL, STATUS, STICKY, IRQ_STATUS and CPL_INFO are listed
+below.
+
+============  ======  =====================================================
+Register      Bits    Field
+============  ======  =====================================================
+CONFIG        3:0     NUM_STAGES
+CONFIG        7:4     PYR_LEVELS
+CONFIG        26:16   MAX_WIDTH
+CTRL          0       PUSH: copy the staging registers into the queue
+CTRL          1       ABORT: end the active job
+CTRL          2       CLEAR: leave the failure hold
+STATUS        0       BUSY: a job is active
+STATUS        1       HOLD: failure hold
+STATUS        4:2     queued descriptors, 0 to 4
+STATUS        7:5     completion records, 0 to 5
+STICKY        0       a push found the queue full
+STICKY        1       a push was refused during the failure hold
+IRQ_STATUS    0       DONE: a job ended done
+IRQ_STATUS    1       ERROR: a job ended invalid, bus error or window error
+IRQ_STATUS    2       ABORT: a job ended aborted
+CPL_INFO      15:0    tag
+CPL_INFO      18:16   result
+CPL_INFO      31      valid: the completion FIFO is not empty
+============  ======  =====================================================
+
+When several CTRL bits are written at once, they act in the order CLEAR,
+ABORT, PUSH. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
+set, one cycle after the bit is set. A cause that is set and cleared in the
+same cycle stays set. CPL_ADDR, CPL_CYCLES and the tag read zero when the FIFO
+is empty, and CPL_POP on an empty FIFO has no effect.
+
+3 Descriptor
+============
+
+A descriptor is the content of the staging registers at the push. Its
+constraints are listed below. A descriptor that breaks any of them is invalid.
+
+* every iteration count of levels 0 to PYR_LEVELS-1 is 1 to 64 (counts of
+  unused levels are ignored);
+* the width is at most MAX_WIDTH and the height at most 4095;
+* the coarsest level, ``ceil(W / 2^(PYR_LEVELS-1))`` by
+  ``ceil(H / 2^(PYR_LEVELS-1))``, is at least 16 by 16;
+* every base address and stride is a multiple of 16;
+* PREV_STRIDE and NEW_STRIDE are at least the width, FLOW_STRIDE at least four
+  times the width;
+* no buffer (section 5) ends past 2^32.
+
+A pyramid-only descriptor needs only NEW_BASE, NEW_STRIDE, NEW_PYR_BASE, the
+size and PYR_LEVELS to be valid. Its other fields are not checked or used.
+
+4 Jobs
+======
+
+4.1 Normal operation
+--------------------
+
+Software writes the staging registers and then writes CTRL.PUSH. The queue
+holds up to four descriptors. A job starts in the cycle when the engine is not
+busy, the queue is not empty, the completion FIFO has fewer than five records
+and the failure hold is clear. At the start the head descriptor is copied to
+the shadow and popped, and STATUS.BUSY rises. A job is active from that cycle
+up to the cycle its completion record is written, which it excludes.
+
+A job runs a pyramid pass (skipped when PYR_LEVELS is 1), then the passes of
+every level from PYR_LEVELS-1 to 0. A pyramid-only job runs the pyramid pass
+alone. Level l runs ``P = ceil(n(l) / NUM_STAGES)`` passes. A pass starts only
+after every write of the pass before it has been acknowledged.
+
+At the end a completion record is written to the completion FIFO. It holds the
+tag, the result, the first failing address and the job's cycle count, which is
+the number of cycles from the start cycle to the completion cycle, inclusive.
+The matching IRQ_STATUS bit is set in the same cycle.
+
+4.2 Results and failures
+------------------------
+
+The job results are listed below.
+
+=====  ============  =========================================================
+Code   Result        Cause
+=====  ============  =========================================================
+0      DONE          all passes completed
+1      INVALID       the descriptor breaks a constraint of section 3
+2      BUS_ERROR     SLVERR or DECERR on R or B
+3      WINDOW_ERROR  a burst would leave its buffer's window
+4      ABORTED       CTRL.ABORT accepted while the job was active
+=====  ============  =========================================================
+
+A failure is latched in the cycle an abort is accepted while a job is active,
+a descriptor is found invalid, or the first error response or window violation
+of the job is seen. In that cycle the queue is emptied and the failure hold
+starts. The job then issues no new burst, waits for every outstanding burst
+(an issued write burst always completes its W beats), clears the datapath and
+writes its completion record. An invalid job issues no memory traffic. The
+first failing address is the address of the burst that failed, or zero for
+DONE, INVALID and ABORTED. Later errors of the same job are ignored.
+
+During the hold, a push is refused with PSLVERR and sets STICKY bit 1, and no
+job starts. CTRL.CLEAR ends the hold. A clear written while the failed job is
+still active takes effect in the cycle after its completion record is written.
+A clear with no hold has no effect.
+
+4.3 Requests that meet
+----------------------
+
+The outcome of requests that meet on one resource is listed below.
+
+============================================  =================================
+Case                                          Outcome
+============================================  =================================
+push while the queue holds four               dropped, PSLVERR, STICKY bit 0
+push in the cycle a failure is latched        refused as during the hold
+push in the cycle a job starts, queue full    accepted: the pop frees an entry
+staging write during a job                    affects only later pushes
+abort while no job is active                  ignored: no failure, no hold
+abort in the completion cycle of a job        ignored: the job is no longer
+                                              active, and its record keeps its
+                                              result
+abort and an error in the same cycle          the result is ABORTED
+pop and a new record in the same cycle        both take effect
+reset                                         see section 6
+============================================  =================================
+
+5 Memory formats
+================
+
+5.1 Images and flow
+-------------------
+
+Images are 8-bit luma, one byte a pixel, row-major, each row starting at
+``base + y * stride``. A flow word is 32 bits, u in bits 15:0 and v in bits
+31:16, each signed with 7 fractional bits. Flow rows start at
+``base + y * stride`` as well. Invariant records are 64 bits (see the
+algorithm document, section 3.4).
+
+5.2 Buffer layout
+-----------------
+
+``R16(n)`` is n rounded up to a multiple of 16. Level l has width ``W_l`` and
+height ``H_l`` (``W_0 = W``, ``W_(l+1) = ceil(W_l / 2)``). The layout of the
+pyramid and work buffers is listed below.
+
+=============  ===========================  ==================================
+Buffer         Region                       Offset, stride and size
+=============  ===========================  ==================================
+pyramid        level l, 1 <= l < PYR_LEVELS  stride ``R16(W_l)``, size stride *
+                                            ``H_l``, levels packed in order
+                                            from offset 0
+work           invariant records            offset 0, stride ``R16(8 W_0)``,
+                                            size stride * ``H_0``; level l uses
+                                            stride ``R16(8 W_l)`` from offset 0
+work           flow of level l >= 1         stride ``R16(4 W_l)``, size stride
+                                            * ``H_l``, packed in order after
+                                            the records
+=============  ===========================  ==================================
+
+The prev and new frame buffers span ``stride * H`` bytes from their base, and
+the output flow buffer ``FLOW_STRIDE * H``. The pyramid buffers span the sum of
+their levels, the work buffer its records and flow levels. A pyramid-only
+descriptor uses no work buffer.
+
+5.3 Windows
+-----------
+
+Each DMA stream gets the window of the region it serves, from its first row's
+start to ``start + stride * rows``, computed in 33 bits. A burst whose first or
+last byte lies outside its window is not issued and ends the job with
+WINDOW_ERROR.
+
+6 Reset
+=======
+
+Reset clears every control register, valid bit, counter, queue entry and
+completion record, the staging registers, IRQ_ENABLE and the hold. RAM contents
+and datapath registers are undefined after reset. While ``rst_ni`` is low,
+PREADY and every AXI VALID and READY output are low. The first APB access may
+start in the first cycle after reset ends.

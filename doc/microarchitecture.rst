@@ -1,0 +1,177 @@
+.. =============================================================================
+.. microarchitecture.rst : units, passes, flow control and RAMs
+.. =============================================================================
+
+==================================
+Sungrebe-OF Microarchitecture
+==================================
+
+1 Units
+=======
+
+``sgof_top`` has flat ports and instantiates the units below, connected by
+SystemVerilog interfaces with modports. Shared types are in ``sgof_pkg``.
+
+============  ==================================================================
+Unit          Contents
+============  ==================================================================
+sgof_regs     APB4 registers, staging, descriptor queue, shadow, completion
+              FIFO, interrupts, failure hold
+sgof_seq      validation, level geometry, buffer layout and windows, pass
+              schedule, DMA commands, pass completion, drain
+sgof_dma      AXI4 manager: two 2-D read channels, the line-fill port, three
+              2-D write channels, window check
+sgof_pyr      PYR_LEVELS-1 cascaded filter and decimate stages
+sgof_warp     coarse flow upsampling, sample positions, tiled read cache of I2,
+              bilinear interpolation
+sgof_grad     I1 and warp line buffers, gradients, invariant terms,
+              ``sgof_recip``, head of the first pass
+sgof_iter     NUM_STAGES ``sgof_iter_stage`` instances, head of later passes,
+              output select
+sgof_route    stream routing between the DMA channels and the units by pass
+              kind, and the write credit counters
+============  ==================================================================
+
+The interfaces between units are listed below.
+
+=================  ==============================================================
+Interface          Use
+=================  ==============================================================
+sgof_job_if        regs to seq: job available, shadow descriptor, abort; seq to
+                   regs: take, busy, failure, completion record
+sgof_pass_if       seq to every datapath unit: pass start, flush and
+                   configuration (``pass_cfg_t``)
+sgof_dma_cmd_if    seq to one DMA channel: a 2-D command, and its done pulse
+sgof_dma_ctl_if    seq to DMA: stop; DMA to seq: idle and error report
+sgof_stream_if     DMA read channel to a consumer, valid/ready elements with
+                   end-of-row and end-of-frame flags
+sgof_wr_if         producer to a DMA write channel, elements with credit return
+sgof_fill_if       warp cache to the DMA line-fill port
+sgof_warp_if       warp to grad: warped sample and initial flow, valid/ready
+sgof_beat_if       grad to iter, and between stages: non-stalling beats
+=================  ==============================================================
+
+2 Passes and channels
+=====================
+
+The sequencer runs the passes of a job in order and never overlaps them. At
+the start of a pass it broadcasts ``pass_cfg_t`` with a one-cycle ``start``
+and sends one command to each channel the pass uses. The pass ends when every
+read command has delivered its last element and every write command has
+received the B response of its last burst, each signalled by one ``done``
+pulse. The use of the channels is listed below.
+
+==========  ===================  ===================  ==========================
+Channel     Pyramid pass         First pass, level l  Later pass, level l
+==========  ===================  ===================  ==========================
+R0          new frame, 1 B       I1 level l, 1 B      flow level l, 4 B
+R1          unused               coarse flow l+1, 4 B records, 8 B
+                                 (when l < L-1)
+fill        unused               I2 level l lines     unused
+W0          new level 1, 1 B     flow level l, 4 B    flow level l, 4 B
+W1          new level 2, 1 B     records, 8 B (P>1)   unused
+W2          new level 3, 1 B     unused               unused
+==========  ===================  ===================  ==========================
+
+``sgof_route`` connects R0 to ``sgof_pyr``, ``sgof_grad`` or ``sgof_iter``,
+R1 to ``sgof_warp`` or ``sgof_iter``, W0 to ``sgof_pyr`` or ``sgof_iter``, W1
+to ``sgof_pyr`` or ``sgof_grad``, and W2 to ``sgof_pyr``, by ``cfg.kind``.
+
+A read element stream carries one element per handshake, right-aligned in
+64 bits, with ``eol`` on the last element of a row and ``eof`` on the last of
+the command. A write element stream takes one element per ``valid``. The
+channel returns one ``credit_ret`` pulse for every element that leaves its
+buffer. The buffer holds ``WrCredits`` (64) elements, and a producer holds
+that many credits at the start of a pass. ``valid`` while the buffer is full
+is an overrun and is caught by an assertion.
+
+3 Pass datapath
+===============
+
+3.1 Beats and pads
+------------------
+
+From the head of ``sgof_grad`` (first pass) or of ``sgof_iter`` (later passes)
+to the write channels the datapath is a non-stalling pipeline of beats
+(``beat_t``: pad flag, flow word, invariant record). Bubbles are allowed, and
+nothing in it stalls.
+
+The gradient unit and every Jacobi stage emit the result of pixel ``n-(W+1)``
+when beat ``n`` arrives, counting every beat of the pass from 0, pads
+included. A unit emits nothing for its first W+1 beats, a real beat for each
+of the next W*H beats, and a pad beat for each beat after that. The head sends
+the W*H pixels in raster order and then ``(W+1) * U`` pad beats, where U is
+the number of units in the chain: one plus the active stages in the first
+pass, the active stages in a later pass. The last active stage therefore emits
+exactly W*H real beats and no pad.
+
+3.2 Admission and credit
+------------------------
+
+The head admits a pixel only when its inputs are valid and it holds a credit
+on every write channel the pass writes. Admitting a pixel takes one credit of
+W0, and in a first pass with records one credit of W1. A pad beat takes no
+credit. ``sgof_route`` keeps the credit counters and gives the head one
+``credit_ok`` signal.
+
+3.3 Stages
+----------
+
+Stage k (0-based) of a pass with ``iter_base`` b runs iteration ``b + k + 1``
+of the level and uses it for the dither. Stages at or beyond
+``active_stages`` receive no valid beat, so their RAM enables and operand
+registers stay still. The output of the last active stage is selected by one
+multiplexer into W0.
+
+Every stage holds a window of two full rows plus three pixels of flow and a
+delay line of W+1 invariant records, in its own RAMs.
+
+4 Memory system
+===============
+
+A channel command gives the base, the stride, the row length in elements, the
+row count, the element size (1, 4 or 8 bytes) and the window. Every row starts
+16-byte aligned. Bursts are INCR of at most 16 beats and never cross a row end
+or a 4 KB boundary. The last beat of a row carries only the bytes of the row
+(WSTRB for writes). A read burst is issued only when its channel buffer has
+space reserved for all of its beats, and a write burst only when all of its
+beats are buffered.
+
+The fill port takes requests for one to four beats of one I2 row, at a 16-byte
+aligned address, checks them against the window of the fill command and
+returns whole beats in request order with ``rsp_last`` on the last beat of
+each request.
+
+On ``stop`` the DMA issues no new burst and discards the rest of every
+command. It completes every outstanding burst, drops the read data, and raises
+``idle`` when nothing is outstanding.
+
+5 Warp and the read cache
+=========================
+
+For each pixel in raster order the warp unit forms the initial flow from two
+buffered coarse rows, adds it to the pixel position, splits the result into
+texel indices and fractions and clamps the four indices (algorithm document,
+sections 3.1 and 3.2).
+
+The cache holds lines of 64 pixels of one I2 row. It is direct-mapped, with
+the set taken from the row modulo 8 and the line's column index. The data RAM
+has four banks by row parity and 16-byte word parity, so the 2x2 texels of a
+pixel are read in one clock. A tag stage checks up to four lines per pixel,
+issues fills for misses in order and pushes the request into a latency FIFO
+of at least 128 entries. The data stage at the FIFO tail reads the banks once
+the fills that the request depends on have been written, and interpolates. A
+line is replaced only when no queued request refers to it, otherwise the tag
+stage stalls. All tags are invalidated at the start of every first pass.
+
+6 RAMs
+======
+
+Every RAM is single-port with no write mask and is instantiated through
+``sgof_ram_sp``. A RAM that serves one stream at one pixel per clock stores
+pairs of stream-consecutive pixels, writes one word every two beats and reads
+on the other beats, prefetching one beat early where the row length makes the
+parities collide. Column-pair addressing is not used, because at odd widths it
+falls one access behind per row. Every write is a whole word, and the enable
+is asserted only for a valid pixel. Multiplier operand registers load only for
+a valid pixel. The latency FIFO of the cache uses ``sgof_ram_1r1w``.
