@@ -187,9 +187,13 @@ indexed by the pixel and the iteration:
 
 A fixed half would drop every update smaller than half an LSB, so a smooth
 flow field with a second difference of one LSB would never move. Over any 16
-consecutive iterations a pixel sees every threshold once, so the rounding is
-unbiased on average, and the result remains independent of how the iterations
-are split into passes.
+consecutive iterations a pixel sees every threshold once, so small updates
+accumulate close to their exact rate, and the result remains independent of
+how the iterations are split into passes. The rounding is not exactly
+unbiased, because a pixel's threshold is correlated with its earlier
+rounding. On the smooth field above the model self-check of ``make test``
+measures a move of 18.8 LSB at the centre in 64 iterations, where exact
+arithmetic gives 21.3.
 
 3.6 Level result
 ----------------
@@ -210,12 +214,12 @@ J (I2w)         10 unsigned, 2 frac    Two fractional bits keep the warp
                                        rounding error below the frame noise.
 Ex, Ey, Et      13 signed, 4 frac      Exact: four differences of Q8.2 values,
                                        at most 4080.
-C               23 signed, 5 frac      Covers 128*Et + Ex*wu + Ey*wv at full
+C               23 signed, 5 frac      Covers 128*Et - Ex*wu - Ey*wv at full
                                        flow range (+-130815 grey) without
                                        saturation.
 D               26 unsigned            ALPHA2 < 2^24 plus two squares < 2^24.
 Reciprocal      10 + 5 bits            11 significant bits, relative error
-                                       below 2^-11.
+                                       below 2^-10.
 Ug, Vg          20 signed, 11 frac     Average of 16-bit values, plus four
                                        guard bits.
 Nr              32 signed, 11 frac     Two 29-bit products plus 64*C.

@@ -1,0 +1,89 @@
+# =============================================================================
+# Makefile : lint, test, elab, mutants, synth and pnr
+# =============================================================================
+
+SHELL  := /bin/bash
+JOBS   ?= $(shell nproc)
+PYTHON ?= python3
+
+UNIT_LISTS := $(sort $(wildcard dv/unit/*/tests.txt))
+TOP_LIST   := $(wildcard dv/tb/tests.txt)
+MODEL_LIST := $(wildcard dv/model/tests.txt)
+PERF_LIST  := $(wildcard dv/tb/tests_perf.txt)
+
+# Shipped builds: MAX_WIDTH NUM_STAGES PYR_LEVELS
+BUILDS := 1280:8:3 320:2:1 1920:4:4 320:4:2
+
+.PHONY: all lint test perf elab mutants synth pnr format clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	@set -e; for build in $(BUILDS); do \
+	  IFS=: read width stages levels <<< "$$build"; \
+	  echo "lint: verilator MAX_WIDTH=$$width NUM_STAGES=$$stages PYR_LEVELS=$$levels"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/sgof.f --top-module sgof_top \
+	    -GMAX_WIDTH=$$width -GNUM_STAGES=$$stages -GPYR_LEVELS=$$levels; \
+	  echo "lint: slang MAX_WIDTH=$$width NUM_STAGES=$$stages PYR_LEVELS=$$levels"; \
+	  slang -Weverything --top sgof_top -f rtl/sgof.f -G MAX_WIDTH=$$width -G NUM_STAGES=$$stages \
+	    -G PYR_LEVELS=$$levels -Wno-unused-def -Wno-implicit-port-type-mismatch -q; \
+	done
+	@echo "lint: passed"
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) $(MODEL_LIST) $(UNIT_LISTS) $(TOP_LIST)
+
+perf:
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --label perf $(PERF_LIST)
+
+# -----------------------------------------------------------------------------
+# Elaboration checks
+# -----------------------------------------------------------------------------
+elab:
+	@set -e; for build in $(BUILDS); do \
+	  IFS=: read width stages levels <<< "$$build"; \
+	  echo "elab: MAX_WIDTH=$$width NUM_STAGES=$$stages PYR_LEVELS=$$levels"; \
+	  SGOF_PARAMS="-G MAX_WIDTH=$$width -G NUM_STAGES=$$stages -G PYR_LEVELS=$$levels" \
+	    TMPDIR=/tmp yosys -q -c syn/elab.tcl > build/elab_$$width_$$stages_$$levels.log 2>&1 \
+	    || { tail -40 build/elab_$$width_$$stages_$$levels.log; exit 1; }; \
+	done
+	@echo "elab: passed"
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
+
+# -----------------------------------------------------------------------------
+# Synthesis and layout
+# -----------------------------------------------------------------------------
+FLOW_HOME ?= /opt/orfs/flow
+
+synth:
+	TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  FLOW_VARIANT=full synth
+	$(PYTHON) syn/report.py build/flow_full full
+
+pnr:
+	TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=3 FLOW_VARIANT=small NUM_CORES=$(JOBS)
+	$(PYTHON) syn/report.py build/flow_small small
+
+build/flow_full build/flow_small:
+	mkdir -p $@
+
+synth: | build/flow_full
+pnr: | build/flow_small
+
+format:
+	verible-verilog-format --inplace --column_limit 110 $$(find rtl dv -name '*.sv')
+
+clean:
+	rm -rf build

@@ -1,0 +1,652 @@
+.. =============================================================================
+.. verification.rst : verification plan, models, scenes and tests
+.. =============================================================================
+
+===============================
+Sungrebe-OF Verification Plan
+===============================
+
+1 Strategy
+==========
+
+Every job result of Sungrebe-OF is defined on integers by the Sungrebe-OF
+Algorithm document, so the engine is checked word for word against an integer
+model written from the specification alone. A second model runs the same
+algorithm in float64 and measures how far the integer arithmetic moves the
+flow. Units whose arithmetic or flow control is hard to reach from the top
+have their own testbenches with behavioral references written in the
+testbench. The top-level testbench runs whole jobs from case files written by
+the integer model and checks memory, completion records, registers and bus
+rules. No check uses the design as its reference.
+
+The verification layers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Layer
+     - Reference
+     - Checked
+     - Folder
+   * - Model self-checks
+     - scalar Python, exact fractions, SciPy
+     - the integer model against the algorithm document
+     - ``dv/model``
+   * - Accuracy
+     - float64 model
+     - endpoint error of the integer algorithm
+     - ``dv/model``
+   * - Unit testbenches
+     - behavioral reference in each testbench
+     - one unit, including back-pressure, flush and extremes
+     - ``dv/unit/<unit>``
+   * - Top-level testbench
+     - case files of the integer model, Interface Datasheet rules
+     - memory contents, results, registers, AXI and APB rules
+     - ``dv/tb``
+
+``make test`` runs the model checks, the unit testbenches and the top-level
+tests. The tests that run 1280x800 jobs on the RTL are run by ``make perf``.
+A test named in the known-issue list of the test runner still runs and is
+reported, but does not fail the run.
+
+2 Reference models
+==================
+
+2.1 Integer model
+-----------------
+
+``sgof_model.py`` uses NumPy int64 arrays indexed [y, x] and no floating
+point. Products reach 47 bits (``Nr * (1024 + m)`` shifted up by four), well
+inside int64. Its public functions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 42 18 40
+
+   * - Function
+     - Algorithm section
+     - Result
+   * - ``pyr_down(img)``
+     - 2
+     - next pyramid level, uint8
+   * - ``upsample(cu, cv, width, height)``
+     - 3.1
+     - initial flow (wu, wv) of the finer level
+   * - ``warp(i2, wu, wv)``
+     - 3.2
+     - J in Q8.2
+   * - ``gradients(i1, j)``
+     - 3.3
+     - (Ex, Ey, Et)
+   * - ``recip(d)``, ``recip_table()``
+     - 3.4
+     - (e, m), the 64 table values T[i]
+   * - ``invariants(ex, ey, et, wu, wv, alpha2)``
+     - 3.4
+     - (C, e, m)
+   * - ``pack_record``, ``unpack_record``
+     - 3.4
+     - 64-bit invariant record
+   * - ``jacobi(u, v, ex, ey, c, e, m, k)``
+     - 3.5
+     - flow after iteration k (1-based)
+   * - ``run_level(i1, i2, wu, wv, alpha2, iters)``
+     - 3.5, 3.6
+     - level result and the records of the level
+   * - ``run_job(prev_pyr, new_frame, desc, pyr_levels)``
+     - 2 to 3.6
+     - level-0 flow words, new pyramid levels, per-level flow
+   * - ``validate(regs, pyr_levels, max_width)``
+     - Interface Datasheet 3
+     - DONE or INVALID with the broken rules
+
+``run_job`` takes the descriptor as the staging register values or as named
+fields. A zero ALPHA2 field is used as one. The result does not depend on
+NUM_STAGES, so one case serves every build with the same PYR_LEVELS and a
+MAX_WIDTH at least the frame width.
+
+2.2 Float64 model
+-----------------
+
+``sgof_float.py`` runs the same levels, bilinear upsample on the same grid,
+warp with clamped texel indices, 2x2x2 gradients, neighbour average with
+weights 1/6 and 1/12, and the same iteration counts. Its pyramid is built from
+the frames without rounding, the warp and the division are exact, and the
+flow is never quantized or saturated. ALPHA2 is used as ALPHA2/256 grey level
+squared.
+
+The quantization floor is the same float64 model with the flow rounded to
+Q8.7 (half up) after every iteration and every upsample, run on the 8-bit
+pyramids of the integer model. It shows the error that flow storage and
+pyramid storage cause by themselves.
+
+2.3 Model self-checks
+---------------------
+
+``dv/model/test_model.py`` checks the integer model against references that
+share no code with it. It prints ``model: N passed, M failed`` and exits
+non-zero on a failure. Its checks are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Check
+     - Reference
+     - Pass condition
+   * - Reciprocal, every D from 1 to 2^20
+     - 1/D
+     - relative error below 2^-10, e is the leading one
+   * - Reciprocal, 10^6 random D up to 2^26-1, powers of two and neighbours
+     - 1/D
+     - relative error below 2^-10
+   * - Reciprocal steps, table T
+     - scalar Python, exact fractions
+     - equal
+   * - Pyramid, odd and even sizes up to 1280x800
+     - ``scipy.ndimage.convolve``, nearest edge
+     - equal
+   * - Upsample, warp
+     - scalar Python, ``scipy.ndimage.map_coordinates`` order 1
+     - equal, and J within 1/2 LSB of 4 times the bilinear sample
+   * - Gradients, record packing, C
+     - scalar Python, round trip
+     - equal, gradients within 4080 and 4080 reached, C never saturated
+       inside the gradient and flow range
+   * - Neighbour average
+     - exact fractions
+     - Ug equal to the rounded product, within 1/2 + abs(Au)/(3 * 2^16) LSB
+       of the exact mean
+   * - Jacobi iteration at k = 1, 4, 5, 16, 63, 64
+     - scalar Python
+     - equal, on random and extreme records and flows
+   * - Dither
+     - exhaustive
+     - every 16 consecutive iterations give each pixel the thresholds 0 to 15
+       once, and 16 dithered shifts of any value g sum to g
+   * - Smooth flow u = x(x+1)/2 LSB, flat region, 64 iterations
+     - 64/3 LSB
+     - centre mean within 25 % of 64/3 (a fixed half gives zero)
+   * - Whole job, register descriptor, pyramid-only job
+     - the model's own level functions
+     - level chaining and field decoding equal
+   * - Model against the true motion
+     - ``acc_translate``, ``acc_rotate`` at 320x200
+     - mean endpoint error below 0.5 px, which catches a sign error of the
+       scene generator
+   * - Case files
+     - files read back and re-run
+     - memory layout, flow and pyramid words equal, every invalid rule gives
+       INVALID
+   * - Cover points of section 6
+     - named scenes
+     - every model counter is reached
+
+3 Test cases
+============
+
+3.1 Case files
+--------------
+
+``dv/model/gen_case.py <scene> --out DIR`` writes one case. A case holds a
+sequence of one or more jobs. The files of job 0 have no suffix and the files
+of job k carry the suffix ``_k`` (for example ``desc_1.txt``). The files are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - File
+     - Contents
+   * - ``desc.txt``
+     - one staging register write per line, ``<offset hex> <value hex>``,
+       offsets 0x040 to 0x070 in order
+   * - ``params.txt``
+     - ``key value`` lines, listed below
+   * - ``mem.hex``
+     - memory preload, ``<byte address hex> <data hex>`` with up to 64 bytes
+       per line, lowest address first
+   * - ``expect_flow.hex``
+     - expected output flow rows in the same format, row padding not listed
+   * - ``expect_pyr.hex``
+     - expected new pyramid rows, row padding not listed
+
+The preload holds every frame with its row padding set to 0xA5, the pyramid of
+the first frame when the case does not start with a pyramid-only job, and the
+output flow and new pyramid buffers of every valid job filled with 0x5A, so a
+word that is never written cannot match. An invalid job has empty expected
+files.
+
+The keys of ``params.txt`` are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Key
+     - Meaning
+   * - ``width``, ``height``, ``pyr_levels``
+     - level-0 size and the PYR_LEVELS the case was generated for
+   * - ``num_stages_any``
+     - 1, because the expected results hold for every NUM_STAGES
+   * - ``jobs``
+     - number of jobs in the case
+   * - ``expect_result``, ``expect_result_k``
+     - result code of job 0 and of job k
+   * - ``kind``, ``kind_k``
+     - ``flow`` or ``pyramid``
+   * - ``max_width_min``, ``max_width_max``
+     - range of MAX_WIDTH builds for which the expected results hold
+   * - ``alpha2``, ``iters``, ``pixels``
+     - descriptor fields and the level-0 pixel count
+   * - ``scene``, ``texture_seed``, ``noise_seed``, ``noise``
+     - scene and seed names
+   * - ``placement``, ``top_buffer``, ``break``
+     - buffer placement and the broken rule, ``none`` when unused
+   * - ``invalid_reason``
+     - broken rules of an invalid job 0, spaces written as underscores
+   * - ``cover_<point>``
+     - model cover counters of section 6, summed over the jobs
+
+A sequence is requested with ``--jobs N``. Job k computes the flow from frame
+k to frame k+1, and its previous pyramid buffer is the new pyramid buffer of
+job k-1. With ``--pyr-first`` the sequence starts with a pyramid-only job on
+frame 0, and no pyramid is preloaded. Each job has its own flow and pyramid
+buffers, so every expected file still holds after the whole sequence has run.
+``--pyramid-only`` writes a single pyramid-only job, whose unused descriptor
+fields are zero.
+
+3.2 Buffer placement
+--------------------
+
+Strides are the row size rounded up to 16 bytes, plus ``--stride-pad`` bytes.
+The placement modes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Option
+     - Placement
+   * - ``--placement spread``
+     - each buffer in its own 16 MB block from 0x1000_0000, at an offset of
+       0xC40 to 0xFC0 into the block, so rows cross 4 KB boundaries
+   * - ``--placement packed``
+     - buffers back to back from 0x0010_0030, so a burst outside its window
+       lands in a neighbouring buffer
+   * - ``--top-buffer NAME``
+     - the named buffer of job 0 (prev, new, prev_pyr, new_pyr, flow or work)
+       ends exactly at 2^32
+
+3.3 Invalid descriptors
+-----------------------
+
+``--break RULE`` makes the descriptor of job 0 break one rule of the Interface
+Datasheet, section 3. The generator checks with ``validate`` that the result is
+INVALID. A pyramid-only job ignores the rules of fields it does not use, and
+its expected result is then DONE. The rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Rule
+     - Descriptor change
+   * - ``iters_zero``, ``iters_over``
+     - iteration count 0 at the coarsest level, 65 at level 0
+   * - ``width_over``
+     - width of ``--max-width`` plus 16
+   * - ``height_over``
+     - height 4096
+   * - ``coarse_narrow``, ``coarse_short``
+     - coarsest level 15 pixels wide or high
+   * - ``size_zero``
+     - width and height zero
+   * - ``<stream>_stride_short``
+     - stride 16 bytes below the row (prev, new, flow)
+   * - ``<buffer>_base_align``, ``<stream>_stride_align``
+     - base or stride plus 8
+   * - ``<buffer>_past_4g``
+     - buffer ends 16 bytes past 2^32
+
+3.4 Seeds
+---------
+
+A seed is a readable name. Its integer is the first eight bytes of the SHA-256
+digest of the UTF-8 name, read little-endian, and seeds a NumPy
+``default_rng``. The noise of frame k uses the name ``<noise seed>:<k>``. The
+defaults are ``texture-a`` and ``noise-a``.
+
+3.5 Scenes
+----------
+
+A textured scene starts from white Gaussian noise on a grid covering every
+position the frames sample, filtered by a Gaussian of sigma 2 px and scaled
+to grey 20 to 235. The texture between grid points is its Keys cubic
+interpolant. Frame k samples the texture at the positions mapped back k times
+through the scene motion, then adds Gaussian noise (sigma 1.0 grey unless
+stated) and is rounded to 8 bits. The motion M is affine about the frame
+centre ((W-1)/2, (H-1)/2). It applies a rotation with the matrix
+((cos, -sin), (sin, cos)) to (x, y), then a zoom and a translation. The true
+flow of pixel p is M(p) - p for every frame pair. The scenes are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Scene
+     - Default size
+     - Content
+   * - ``acc_translate``
+     - 1280x800
+     - translation (+2.6, -1.4) px
+   * - ``acc_rotate``
+     - 1280x800
+     - rotation 0.25 degree
+   * - ``acc_zoom``
+     - 1280x800
+     - zoom 1.004
+   * - ``acc_mixed``
+     - 1280x800
+     - rotation 0.15 degree, zoom 1.002, translation (+1.0, +0.5) px
+   * - ``big_rotate_1deg``
+     - 1280x800
+     - rotation 1 degree
+   * - ``big_zoom_1p02``
+     - 1280x800
+     - zoom 1.02
+   * - ``big_translate_8px``
+     - 1280x800
+     - translation (+8, 0) px
+   * - ``perf_rotate_4deg``
+     - 1280x800
+     - rotation 4 degrees, the cycle-target scene
+   * - ``perf_translate``
+     - 1280x800
+     - translation (+1.5, +0.75) px
+   * - ``translate``, ``rotate``, ``zoom``
+     - 64x64
+     - (+1.3, -0.7) px, 2 degrees, 1.03
+   * - ``still``
+     - 64x64
+     - no motion, independent frame noise
+   * - ``flat``
+     - 64x64
+     - grey 128 in every frame, no noise
+   * - ``flat_patch``
+     - 64x64
+     - texture with a flat centre patch of half the frame size, (+0.8, +0.4) px
+   * - ``noise``
+     - 64x64
+     - independent uniform noise frames
+   * - ``binary``
+     - 64x64
+     - random 0/255 pixels moved by one pixel, gradients up to 4080
+   * - ``ramp_offset``
+     - 64x64
+     - ramp of 1/4 grey per pixel and an offset of 120 grey, ALPHA2 1, flow
+       saturates
+   * - ``faint_offset``
+     - 64x64
+     - one-grey noise and an offset of 100 grey, ALPHA2 1, the correction
+       saturates
+   * - ``edge_out``
+     - 64x64
+     - translation (+20, -14) px, flow points outside the frame
+
+Every scene takes ``--width``, ``--height``, ``--levels``, ``--iters``,
+``--alpha2``, ``--noise``, ``--motion tx,ty``, ``--angle`` and ``--zoom``. The
+64x64 scenes default to three levels, 16 iterations per used level and an
+iteration count of zero on unused levels, which the engine must ignore.
+
+4 Accuracy
+==========
+
+4.1 Fixed scene set
+-------------------
+
+The accuracy scene set was fixed before any RTL result. Every scene is
+1280x800 with PYR_LEVELS 3, 16 iterations per level and ALPHA2 25600
+(alpha^2 = 100 grey level squared). The set is ``acc_translate``,
+``acc_rotate``, ``acc_zoom`` and ``acc_mixed`` (section 3.5). Their motion
+stays within about 4 px at level 0, which is 1 px at the coarsest of three
+levels, the range where one linearization of the brightness constraint holds.
+Larger motion measures the capture range of the algorithm rather than the
+error of its integer arithmetic.
+
+The larger motions ``big_rotate_1deg``, ``big_zoom_1p02``,
+``big_translate_8px``, ``perf_rotate_4deg`` and ``perf_translate`` are run
+and listed by the same script, marked as outside the fixed set. They never
+change its exit code.
+
+4.2 Figures and targets
+-----------------------
+
+``dv/model/accuracy.py`` runs both models on every scene and prints one line
+per scene. It exits non-zero when a scene of the fixed set misses a target.
+With ``--quick`` it runs the fixed set alone at 320x200. The figures are
+listed below. Endpoint errors are taken over every level-0 pixel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Figure
+     - Definition
+     - Target
+   * - mean
+     - mean endpoint error of the integer model against float64
+     - 0.03 px
+   * - max
+     - largest endpoint error of the integer model against float64
+     - 0.25 px
+   * - floor mean, floor max
+     - the same for the quantization floor (section 2.2)
+     - none
+   * - inner mean, inner max
+     - the integer model with an 8 px border left out, for information
+     - none
+   * - truth model, truth float
+     - mean endpoint error of each model against the true motion
+     - none
+
+The accuracy figures are measured by ``make test`` (test ``model_accuracy``).
+
+5 Test list
+===========
+
+5.1 Model and units
+-------------------
+
+The tests of the models and of the units are listed below. A name in the
+state column ``planned`` has no entry in a ``tests.txt`` list yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Feature
+     - Test
+     - State
+   * - Integer model against the specification
+     - ``model_self_check``
+     - ``dv/model/tests.txt``
+   * - Accuracy against float64
+     - ``model_accuracy``
+     - ``dv/model/tests.txt``, known issue (section 7)
+   * - Reciprocal, exhaustive to 2^20 and random to 2^26
+     - ``recip_exhaustive_barn_owl``, ``recip_random_little_egret``
+     - ``dv/unit/recip/tests.txt``
+   * - Pyramid at every level count, odd sizes, gaps, flush
+     - ``levels*`` tests
+     - ``dv/unit/pyr/tests.txt``
+   * - Gradients and invariant terms, widths 1001, 501, 251, 17
+     - ``grad_*``
+     - planned
+   * - Jacobi stages, every active stage count, smooth flow, flush
+     - ``iter_*``
+     - planned
+   * - Warp, cache fills, flow outside the frame
+     - ``warp_*`` tests
+     - ``dv/unit/warp/tests.txt``
+   * - DMA bursts, 4 KB and row ends, windows, errors, stop
+     - ``dma_*``
+     - planned
+   * - Registers, queue, completion FIFO, sequencer
+     - ``ctrl_*``
+     - planned
+
+5.2 Top level
+-------------
+
+The top-level tests are listed below. Each compares memory with a case of the
+integer model or checks a rule of the Interface Datasheet, and fails on the
+cycle watchdog. The names are planned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Feature
+     - Case or stimulus
+     - Planned name
+   * - One-level jobs, word for word
+     - 64x64, 1001 wide, 16x16, iterations 1, 8, 9, 16, 64
+     - ``top_one_level_*``
+   * - Independence of NUM_STAGES
+     - one case on NUM_STAGES 2, 4 and 8
+     - ``top_stages_*``
+   * - Back-pressure and latency
+     - random ready on every channel, 100-cycle read latency, reordered and
+       interleaved read data
+     - ``top_random_ready``, ``top_latency_100``
+   * - Flat region
+     - ``flat``, ``flat_patch``
+     - ``top_flat``
+   * - Multi-level jobs
+     - PYR_LEVELS 1 to 4, MAX_WIDTH 320, 1280, 1920, 16x16 coarsest level,
+       counts not a multiple of NUM_STAGES
+     - ``top_levels_*``
+   * - Flow outside the frame, saturated flow
+     - ``edge_out``, ``ramp_offset``, ``faint_offset``
+     - ``top_outside``, ``top_saturate``
+   * - Frame sequence reusing the kept pyramid
+     - ``--jobs 3 --pyr-first``
+     - ``top_sequence``
+   * - Pyramid-only job
+     - ``--pyramid-only``
+     - ``top_pyramid_only``
+   * - Invalid descriptors, no memory traffic
+     - every ``--break`` rule
+     - ``top_invalid_*``
+   * - Buffer ending at 2^32
+     - ``--top-buffer`` for each buffer
+     - ``top_buffer_top_*``
+   * - Bus errors
+     - SLVERR and DECERR on R and B, at each level and in the pyramid pass
+     - ``top_bus_error_*``
+   * - Abort, drain and hold
+     - abort mid-level then a checked job, push in the drain and in the latch
+       cycle, clear in the drain, abort while idle and in the completion
+       cycle
+     - ``top_abort_*``, ``top_push_*``, ``top_clear_*``
+   * - Queue and completion FIFO
+     - push to a full queue, full completion FIFO, back-to-back done and
+       invalid jobs, staging writes during a job
+     - ``top_queue_*``, ``top_cpl_*``
+   * - Interrupts
+     - enable, mask, W1C, set and clear in one cycle
+     - ``top_interrupts``
+   * - Reset
+     - reset with bursts outstanding, APB access in the first cycle after
+       reset, then a checked job
+     - ``top_reset_mid_traffic``
+   * - Cycle and traffic targets
+     - ``perf_translate``, ``perf_rotate_4deg`` at 1280x800, 100-cycle
+       latency, 8 and 16 iterations, in ``make perf``
+     - ``perf_*``
+
+6 Cover points
+==============
+
+The integer model counts the arithmetic corner cases of every job it runs, and
+``gen_case.py`` writes the counts to ``params.txt``. ``model_self_check``
+fails if the scene named below does not reach its point. The cover points are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Counter
+     - Event, counted per pixel of a level (and per iteration for t, cu and u)
+     - Scene
+   * - ``warp_outside``
+     - warp sample position outside the level
+     - ``edge_out``
+   * - ``grad_extreme``
+     - abs(Ex) or abs(Ey) equal to 4080
+     - ``binary``
+   * - ``alpha2_only``
+     - Ex = Ey = 0, so D = ALPHA2
+     - ``flat``
+   * - ``upsample_sat``
+     - initial flow saturated by the upsample
+     - ``ramp_offset``
+   * - ``t_shift_up``
+     - e below 4, t shifted up
+     - ``ramp_offset``
+   * - ``t_sat``
+     - t saturated to 32 bits
+     - ``ramp_offset``
+   * - ``corr_sat``
+     - cu or cv saturated to 20 bits
+     - ``faint_offset``
+   * - ``flow_sat``
+     - u' or v' saturated to 16 bits
+     - ``ramp_offset``
+
+Two saturations of the algorithm cannot occur. C stays inside 23 bits for any
+gradient and flow, and the Q8.7 neighbour average ub stays inside 16 bits
+because 87381 is below 2^20/12. Cover points of the control and memory paths
+(queue full, FIFO full, 4 KB crossing, row-end bursts, window checks, every
+result code) are assertions and covers of the unit checker modules and of the
+top-level testbench.
+
+7 Known issues
+==============
+
+The checks that fail, and the claims of the specification that the models do
+not bear out, are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Issue
+   * - ``model_accuracy``
+     - The maximum endpoint error exceeds 0.25 px on every scene of the fixed
+       set. The pixels above the target lie within 8 px of the frame border,
+       where the motion leaves the frame, the clamped warp carries no
+       information and both models are ill-conditioned. The quantization
+       floor exceeds the target at the same pixels, so the flow and pyramid
+       storage of the specified algorithm cannot meet a maximum taken over
+       every pixel. The mean target is met. The pixel set of the target is
+       not defined by the requirements, and the figure is kept over every
+       pixel.
+   * - ``test_recip_documented_bound``
+     - The Sungrebe-OF Algorithm document, section 4, gives the reciprocal a
+       relative error below 2^-11. The specified table and Newton step exceed
+       it for some D, and the check prints the largest error found. The check
+       runs in ``model_self_check`` and is reported there as a known issue.
+   * - Smooth-flow drift
+     - The Sungrebe-OF Algorithm document, section 3.5, calls the ordered
+       dither unbiased on average. For the smooth field u = x(x+1)/2 LSB the
+       dither is correlated with the rounding it made in earlier iterations,
+       and the centre moves by a few LSB more or less than 64/3 over 64
+       iterations, depending on the offset of the field. The check allows
+       25 %.

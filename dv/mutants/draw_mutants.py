@@ -1,0 +1,117 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw_mutants.py : draw mutant lines with shuf and pick each fault
+# =============================================================================
+"""Draws one-line RTL faults for the mutant table.
+
+Lines are drawn with shuf from a fixed random source, half from the control
+units and half from the datapath units. Each drawn line gets the first fault
+of a fixed operator list, in an order fixed by the line, that changes it.
+Rows already in the table are kept, and new draws only add rows.
+"""
+
+import argparse
+import hashlib
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+
+CONTROL_UNITS = ["regs", "seq", "dma"]
+DATAPATH_UNITS = ["pyr", "warp", "grad", "iter"]
+
+# Fixed operator list: (name, pattern, replacement)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("lt-to-le", r"(?<![<=!])<(?![<=])", "<="),
+    ("le-to-lt", r"<=(?=\s*[A-Za-z0-9_(])", "<"),
+    ("gt-to-ge", r"(?<![->=])>(?![>=])", ">="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("shift-right-less", r">>> ?([0-9]+)", None),
+]
+
+
+def candidate_lines(unit):
+    lines = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if path.name.endswith("_chk.sv"):
+            continue
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            code = text.split("//")[0]
+            if not code.strip() or code.strip().startswith(("assert", "import", "module", "localparam",
+                                                             "parameter", "input", "output", "logic",
+                                                             "typedef", "end", "`")):
+                continue
+            if mutate(code, path, number) is not None:
+                lines.append(f"{path.relative_to(ROOT)}:{number}")
+    return lines
+
+
+def mutate(text, path, number):
+    order = list(range(len(OPERATORS)))
+    seed = int(hashlib.sha1(f"{path.name}:{number}".encode()).hexdigest(), 16)
+    order = order[seed % len(order):] + order[:seed % len(order)]
+    for index in order:
+        name, pattern, replacement = OPERATORS[index]
+        match = re.search(pattern, text)
+        if not match:
+            continue
+        if name == "shift-right-less":
+            amount = int(match.group(1))
+            if amount < 2:
+                continue
+            new = text[:match.start()] + f">>> {amount - 1}" + text[match.end():]
+        else:
+            new = text[:match.start()] + replacement + text[match.end():]
+        if new != text:
+            return name, new
+    return None
+
+
+def shuf(lines, count, source):
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"], input="\n".join(lines),
+                            stdout=subprocess.PIPE, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--count", type=int, required=True, help="lines to draw for these units")
+    parser.add_argument("--source-name", default="sungrebe-mutants")
+    args = parser.parse_args()
+
+    source = ROOT / "build/mutant_random_source"
+    source.parent.mkdir(exist_ok=True)
+    source.write_bytes(hashlib.sha512(args.source_name.encode()).digest() * 4096)
+
+    rows = TABLE.read_text().splitlines() if TABLE.exists() else ["id\tunit\tkind\tlocation\toperator\told\tnew\ttest"]
+    taken = {row.split("\t")[3] for row in rows[1:]}
+    next_id = len(rows)
+
+    candidates = []
+    for unit in args.units:
+        candidates += [line for line in candidate_lines(unit) if line not in taken]
+    for location in shuf(candidates, args.count, source):
+        file, number = location.split(":")
+        path = ROOT / file
+        text = path.read_text().splitlines()[int(number) - 1]
+        name, new = mutate(text.split("//")[0].rstrip(), path, int(number))
+        unit = pathlib.Path(file).parts[1]
+        kind = "control" if unit in CONTROL_UNITS else "datapath"
+        rows.append("\t".join([f"M{next_id:02d}", unit, kind, location, name, text.strip(), new.strip(), "-"]))
+        next_id += 1
+    TABLE.write_text("\n".join(rows) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_mutants.py : apply each mutant to a copy and run its unit's tests
+# =============================================================================
+"""Runs the rows of the mutant table whose unit is listed in units.txt.
+
+Each row is applied to its own copy of rtl/ and dv/. The mutant is killed
+when a test of its unit fails (a mismatch, an assertion or the cycle
+watchdog). A build error or a wall-clock time-out is no kill. A survivor
+fails the run unless its test column says `waived: <reason>`.
+"""
+
+import argparse
+import concurrent.futures as futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+UNITS = ROOT / "dv/mutants/units.txt"
+WORK = ROOT / "build/mutants"
+
+# Unit testbench folders that exercise each unit
+UNIT_TESTS = {
+    "dma": ["dv/unit/dma/tests.txt"],
+    "regs": ["dv/unit/ctrl/tests.txt", "dv/unit/regs/tests.txt"],
+    "seq": ["dv/unit/ctrl/tests.txt", "dv/unit/seq/tests.txt"],
+    "pyr": ["dv/unit/pyr/tests.txt"],
+    "warp": ["dv/unit/warp/tests.txt"],
+    "grad": ["dv/unit/grad/tests.txt", "dv/unit/recip/tests.txt"],
+    "iter": ["dv/unit/iter/tests.txt"],
+}
+
+
+def run_row(row):
+    ident, unit, kind, location, operator, old, new, test = row
+    file, number = location.split(":")
+    copy = WORK / ident
+    if copy.exists():
+        shutil.rmtree(copy)
+    copy.mkdir(parents=True)
+    for folder in ["rtl", "dv"]:
+        shutil.copytree(ROOT / folder, copy / folder)
+    path = copy / file
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        return ident, "line-gone", ""
+    code = lines[index].split("//")[0].rstrip()
+    lines[index] = lines[index].replace(code.strip(), new, 1)
+    path.write_text("".join(lines))
+
+    lists = [copy / name for name in UNIT_TESTS[unit] if (copy / name).exists()]
+    if not lists:
+        return ident, "no-tests", ""
+    result = subprocess.run([sys.executable, str(copy / "dv/run_tests.py"), "-j", "1", "--timeout", "600"]
+                            + [str(name) for name in lists], cwd=copy, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True)
+    (copy / "run.log").write_text(result.stdout)
+    if "build FAIL" in result.stdout:
+        return ident, "build-error", ""
+    failing = [line.split()[1] for line in result.stdout.splitlines()
+               if line.startswith("FAIL ") and "time-out" not in line]
+    if failing:
+        return ident, "killed", failing[0]
+    return ident, "survived", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    units = {line.split()[0] for line in UNITS.read_text().splitlines()
+             if line.strip() and not line.startswith("#")} if UNITS.exists() else set()
+    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:]] if TABLE.exists() else []
+    rows = [row for row in rows if row[1] in units]
+    if not rows:
+        print("mutants: no unit has joined the mutant run")
+        print("mutants: 0 passed, 1 failed")
+        return 1
+
+    killed = survived = other = 0
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict((ident, (status, test)) for ident, status, test in pool.map(run_row, rows))
+    for row in rows:
+        status, test = results[row[0]]
+        waived = row[7].startswith("waived:")
+        print(f"{row[0]} {row[1]:5s} {row[3]:32s} {status:12s} {test or row[7]}")
+        if status == "killed":
+            killed += 1
+        elif status == "survived" and waived:
+            survived += 1
+        else:
+            other += 1
+    print(f"mutants: {killed} killed, {survived} waived survivors, {other} survived or not run")
+    print(f"mutants: {killed + survived} passed, {other} failed")
+    return 0 if other == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

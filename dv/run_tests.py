@@ -1,0 +1,175 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : build and run the testbenches of tests.txt lists
+# =============================================================================
+"""Runs the tests named in tests.txt files.
+
+A line is `<name> <top> [-GParam=value ...] [+plusarg ...] [gen=<args>]`, or
+`<name> py <script> [args ...]` for a Python check. Tests named in
+dv/known_issues.txt run and are reported, but do not fail the run.
+"""
+
+import argparse
+import concurrent.futures as futures
+import hashlib
+import os
+import pathlib
+import shlex
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+BUILD = ROOT / "build"
+
+
+def parse_list(path):
+    tests = []
+    folder = path.parent
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        tokens = shlex.split(line)
+        test = {"name": tokens[0], "folder": folder, "params": [], "plusargs": [], "gen": None}
+        if tokens[1] == "py":
+            test["py"] = tokens[2:]
+        else:
+            test["top"] = tokens[1]
+            for token in tokens[2:]:
+                if token.startswith("-G"):
+                    test["params"].append(token)
+                elif token.startswith("+"):
+                    test["plusargs"].append(token)
+                elif token.startswith("gen="):
+                    test["gen"] = token[4:].split(",")
+                else:
+                    raise SystemExit(f"{path}: cannot parse token {token!r}")
+        tests.append(test)
+    return tests
+
+
+def build_key(test):
+    text = " ".join([str(test["folder"]), test["top"]] + sorted(test["params"]))
+    digest = hashlib.sha1(text.encode()).hexdigest()[:10]
+    return f"{test['folder'].name}_{test['top']}_{digest}"
+
+
+def build(key, test, jobs):
+    out = BUILD / "sim" / key
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+        "--top-module", test["top"], "-Mdir", str(out / "obj"), "-o", "sim",
+        "--build-jobs", str(jobs), "-CFLAGS", "-O1",
+        "-f", str(test["folder"] / "files.f"),
+    ] + test["params"]
+    start = time.time()
+    result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    log.write_text(result.stdout)
+    ok = result.returncode == 0 and (out / "obj" / "sim").exists()
+    return key, ok, time.time() - start, log
+
+
+def run(test, key, timeout):
+    name = test["name"]
+    out = BUILD / "run" / name
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "run.log"
+    start = time.time()
+    try:
+        if "py" in test:
+            cmd = [sys.executable] + test["py"]
+        else:
+            cmd = [str(BUILD / "sim" / key / "obj" / "sim")] + test["plusargs"]
+            if test["gen"] is not None:
+                case = out / "case"
+                gen = [sys.executable, str(ROOT / "dv/model/gen_case.py")] + test["gen"] + ["--out", str(case)]
+                result = subprocess.run(gen, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                        text=True, timeout=timeout)
+                if result.returncode != 0:
+                    log.write_text(result.stdout)
+                    return name, False, time.time() - start, log, "case generation failed"
+                cmd.append(f"+case_dir={case}")
+            cmd.append("+verilator+seed+1")
+        result = subprocess.run(cmd, cwd=ROOT if "py" in test else out, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        log.write_text("wall-clock time-out\n")
+        return name, False, time.time() - start, log, "wall-clock time-out"
+    log.write_text(result.stdout)
+    if "py" in test:
+        ok = result.returncode == 0
+    else:
+        lines = result.stdout.splitlines()
+        ok = (result.returncode == 0 and "TB PASS" in lines
+              and not any(line.startswith(("%Error", "%Fatal")) for line in lines))
+    return name, ok, time.time() - start, log, "" if ok else f"exit {result.returncode}"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="+", type=pathlib.Path)
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--label", default="test")
+    args = parser.parse_args()
+
+    tests = []
+    for path in args.lists:
+        tests += [t for t in parse_list(path.resolve()) if args.filter in t["name"]]
+    known = set()
+    known_file = ROOT / "dv/known_issues.txt"
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                known.add(line.split()[0])
+
+    # Builds
+    builds = {}
+    for test in tests:
+        if "top" in test:
+            builds.setdefault(build_key(test), test)
+    failed_builds = set()
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for key, ok, seconds, log in pool.map(lambda item: build(item[0], item[1], 2), builds.items()):
+            print(f"build {'ok  ' if ok else 'FAIL'} {key} ({seconds:.0f} s)", flush=True)
+            if not ok:
+                failed_builds.add(key)
+                print(log.read_text()[-3000:])
+
+    # Runs
+    passed, failed, known_failed = [], [], []
+    jobs = []
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for test in tests:
+            key = build_key(test) if "top" in test else None
+            if key in failed_builds:
+                failed.append(test["name"])
+                print(f"FAIL {test['name']} (build failed)", flush=True)
+                continue
+            jobs.append(pool.submit(run, test, key, args.timeout))
+        for job in futures.as_completed(jobs):
+            name, ok, seconds, log, reason = job.result()
+            if ok:
+                passed.append(name)
+                print(f"pass {name} ({seconds:.0f} s)", flush=True)
+            elif name in known:
+                known_failed.append(name)
+                print(f"FAIL {name} ({reason}, listed known issue) log {log.relative_to(ROOT)}", flush=True)
+            else:
+                failed.append(name)
+                print(f"FAIL {name} ({reason}) log {log.relative_to(ROOT)}", flush=True)
+                print("\n".join(log.read_text().splitlines()[-20:]))
+
+    if known_failed:
+        print(f"known issues: {len(known_failed)} listed tests failed: {', '.join(sorted(known_failed))}")
+    print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

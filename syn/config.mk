@@ -1,0 +1,37 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# =============================================================================
+
+SGOF_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SGOF_MAX_WIDTH   ?= 1280
+SGOF_NUM_STAGES  ?= 8
+SGOF_PYR_LEVELS  ?= 3
+
+export PLATFORM    = asap7
+export DESIGN_NAME = sgof_top
+export DESIGN_NICKNAME = sgof_w$(SGOF_MAX_WIDTH)_s$(SGOF_NUM_STAGES)_l$(SGOF_PYR_LEVELS)
+
+export VERILOG_FILES = $(addprefix $(SGOF_ROOT)/,$(shell $(SGOF_ROOT)/syn/files.sh))
+export VERILOG_TOP_PARAMS = MAX_WIDTH $(SGOF_MAX_WIDTH) NUM_STAGES $(SGOF_NUM_STAGES) PYR_LEVELS $(SGOF_PYR_LEVELS)
+export VERILOG_DEFINES = -D SGOF_MACROS
+export SDC_FILE = $(SGOF_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export SYNTH_HIERARCHICAL = 1
+export ADDER_MAP_FILE     =
+
+# RAM macros behind the wrappers
+ASAP7_MACROS = fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(ASAP7_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(ASAP7_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2

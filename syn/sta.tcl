@@ -1,0 +1,20 @@
+# =============================================================================
+# sta.tcl : slow-corner timing of the synthesized netlist
+# =============================================================================
+
+set platform $::env(SGOF_PLATFORM)
+foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
+  if {![string match *FAKE* $lib]} {
+    read_liberty $lib
+  }
+}
+foreach macro {fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64} {
+  read_liberty $platform/lib/NLDM/$macro.lib
+}
+read_verilog $::env(SGOF_NETLIST)
+link_design sgof_top
+read_sdc $::env(SGOF_SDC)
+
+set slack [sta::worst_slack_cmd max]
+puts "worst setup slack [format %.1f $slack]"
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
