@@ -1,0 +1,388 @@
+// =============================================================================
+// sgof_warp_chk.sv : warp cache and stream assertions
+// =============================================================================
+
+module sgof_warp_chk
+  import sgof_pkg::*;
+  import sgof_warp_pkg::*;
+#(
+    parameter  int unsigned MAX_WIDTH = DefaultMaxWidth,
+    localparam int unsigned LatCountW = $clog2(LatDepth + 1)
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         pass_start,
+    input logic                         pass_flush,
+    input pass_cfg_t                    pass_cfg,
+    input logic                         active,
+    input logic                         has_coarse,
+    input logic         [     DimW-1:0] width_last,
+    input logic         [     DimW-1:0] height_last,
+    input logic         [     DimW-1:0] coarse_width_last,
+    input logic         [     DimW-1:0] coarse_height_last,
+    input logic         [    AddrW-1:0] i2_base,
+    input logic         [    AddrW-1:0] i2_stride,
+    input logic                         coarse_valid,
+    input logic                         coarse_ready,
+    input logic                         coarse_eol,
+    input logic                         coarse_eof,
+    input logic                         pix_valid,
+    input logic                         pix_ready,
+    input warp_pix_t                    pix,
+    input logic                         pos_valid,
+    input logic                         pos_ready,
+    input warp_pos_t                    pos,
+    input logic                         fill_push,
+    input fill_entry_t                  fill_entry,
+    input logic                         req_push,
+    input logic                         retire,
+    input logic         [LatCountW-1:0] lat_count,
+    input logic                         fill_req_valid,
+    input logic                         fill_req_ready,
+    input logic         [    AddrW-1:0] fill_req_addr,
+    input logic         [          2:0] fill_req_beats,
+    input logic                         fill_rsp_valid,
+    input logic                         fill_rsp_ready,
+    input logic                         fill_rsp_last,
+    input logic                         out_valid,
+    input logic                         out_ready,
+    input warp_sample_t                 out_sample
+);
+
+  localparam int unsigned NumLines = (MAX_WIDTH + 63) / 64;
+  localparam int unsigned RingDepth = 256;
+
+  // ===========================================================================
+  // Shadow of the cache contents
+  // ===========================================================================
+  // A set holds row content_row once the last beat of its fill has been
+  // written, one cycle after the beat arrives on the port.
+  logic                    content_valid  [    Slots] [NumLines];
+  logic        [ DimW-1:0] content_row    [    Slots] [NumLines];
+  int unsigned             users          [    Slots] [NumLines];
+
+  // Fills issued by the tag stage, in port order
+  logic        [SlotW-1:0] fill_ring_slot [RingDepth];
+  int unsigned             fill_ring_line [RingDepth];
+  logic        [ DimW-1:0] fill_ring_row  [RingDepth];
+  logic        [      2:0] fill_ring_beats[RingDepth];
+  int unsigned             fill_head;
+  int unsigned             fill_tail;
+  int unsigned             rsp_beat;
+  logic                    done_pending;
+  logic        [SlotW-1:0] done_slot;
+  int unsigned             done_line;
+  logic        [ DimW-1:0] done_row;
+
+  // Requests between the tag stage and the banks
+  logic        [      3:0] ring_used      [RingDepth];
+  logic        [SlotW-1:0] ring_slot      [RingDepth] [       4];
+  int unsigned             ring_line      [RingDepth] [       4];
+  logic        [ DimW-1:0] ring_row       [RingDepth] [       4];
+  int unsigned             req_head;
+  int unsigned             req_tail;
+
+  logic                    coarse_fire;
+  logic                    rsp_fire;
+  logic                    out_fire;
+  logic                    pix_fire;
+
+  assign coarse_fire = coarse_valid && coarse_ready;
+  assign rsp_fire    = fill_rsp_valid && fill_rsp_ready;
+  assign out_fire    = out_valid && out_ready;
+  assign pix_fire    = pix_valid && pix_ready;
+
+  // Lines read by the pixel leaving the tag stage
+  logic        [DimW-1:0] pos_xb;
+  logic        [DimW-1:0] pos_yb;
+  logic        [     3:0] pos_used;
+  logic        [DimW-1:0] pos_row  [4];
+  int unsigned            pos_line [4];
+
+  always_comb begin
+    pos_xb      = pos.xa + DimW'(pos.dx);
+    pos_yb      = pos.ya + DimW'(pos.dy);
+    pos_row[0]  = pos.ya;
+    pos_row[1]  = pos.ya;
+    pos_row[2]  = pos_yb;
+    pos_row[3]  = pos_yb;
+    pos_line[0] = int'(pos.xa) / 64;
+    pos_line[1] = int'(pos_xb) / 64;
+    pos_line[2] = pos_line[0];
+    pos_line[3] = pos_line[1];
+    pos_used[0] = 1'b1;
+    pos_used[1] = (pos_line[1] != pos_line[0]);
+    pos_used[2] = pos.dy;
+    pos_used[3] = pos.dy && pos_used[1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass_start || pass_flush) begin
+      content_valid <= '{default: '0};
+      users         <= '{default: 0};
+      fill_head     <= 0;
+      fill_tail     <= 0;
+      rsp_beat      <= 0;
+      done_pending  <= 1'b0;
+      req_head      <= 0;
+      req_tail      <= 0;
+    end else begin
+      // Fill issue and completion
+      if (fill_push) begin
+        fill_ring_slot[fill_tail%RingDepth]  <= fill_entry.row[SlotW-1:0];
+        fill_ring_line[fill_tail%RingDepth]  <= int'(fill_entry.line);
+        fill_ring_row[fill_tail%RingDepth]   <= fill_entry.row;
+        fill_ring_beats[fill_tail%RingDepth] <= fill_entry.beats;
+        fill_tail                            <= fill_tail + 1;
+      end
+      done_pending <= rsp_fire && fill_rsp_last;
+      if (rsp_fire) begin
+        done_slot <= fill_ring_slot[fill_head%RingDepth];
+        done_line <= fill_ring_line[fill_head%RingDepth];
+        done_row  <= fill_ring_row[fill_head%RingDepth];
+        if (rsp_beat == 0) begin
+          content_valid[fill_ring_slot[fill_head%RingDepth]][fill_ring_line[fill_head%RingDepth]] <= 1'b0;
+        end
+        if (fill_rsp_last) begin
+          rsp_beat  <= 0;
+          fill_head <= fill_head + 1;
+        end else begin
+          rsp_beat <= rsp_beat + 1;
+        end
+      end
+      if (done_pending) begin
+        content_valid[done_slot][done_line] <= 1'b1;
+        content_row[done_slot][done_line]   <= done_row;
+      end
+
+      // Requests queued and retired
+      for (int slot = 0; slot < int'(Slots); slot++) begin
+        for (int line = 0; line < int'(NumLines); line++) begin
+          int unsigned count;
+          count = users[slot][line];
+          if (retire) begin
+            for (int tap = 0; tap < 4; tap++) begin
+              if (ring_used[req_head % RingDepth][tap]
+                  && (int'(ring_slot[req_head % RingDepth][tap]) == slot)
+                  && (ring_line[req_head % RingDepth][tap] == line)) begin
+                count = count - 1;
+              end
+            end
+          end
+          if (req_push) begin
+            for (int tap = 0; tap < 4; tap++) begin
+              if (pos_used[tap] && (int'(pos_row[tap][SlotW-1:0]) == slot) && (pos_line[tap] == line)) begin
+                count = count + 1;
+              end
+            end
+          end
+          users[slot][line] <= count;
+        end
+      end
+      if (req_push) begin
+        ring_used[req_tail%RingDepth] <= pos_used;
+        for (int tap = 0; tap < 4; tap++) begin
+          ring_slot[req_tail%RingDepth][tap] <= pos_row[tap][SlotW-1:0];
+          ring_line[req_tail%RingDepth][tap] <= pos_line[tap];
+          ring_row[req_tail%RingDepth][tap]  <= pos_row[tap];
+        end
+        req_tail <= req_tail + 1;
+      end
+      if (retire) begin
+        req_head <= req_head + 1;
+      end
+    end
+  end
+
+  // Every line the head request reads holds the row it needs
+  logic retire_lines_held;
+
+  always_comb begin
+    retire_lines_held = (req_head != req_tail);
+    for (int tap = 0; tap < 4; tap++) begin
+      if (ring_used[req_head%RingDepth][tap]) begin
+        if (!content_valid[ring_slot[req_head % RingDepth][tap]][ring_line[req_head % RingDepth][tap]]
+            || (content_row[ring_slot[req_head % RingDepth][tap]][ring_line[req_head % RingDepth][tap]]
+                != ring_row[req_head % RingDepth][tap])) begin
+          retire_lines_held = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fill port geometry
+  // ===========================================================================
+  logic        fill_req_inside;
+  logic        fill_rsp_last_expected;
+  int unsigned fill_offset;
+  int unsigned fill_row;
+  int unsigned fill_col;
+  int unsigned fill_bytes;
+
+  always_comb begin
+    fill_offset = fill_req_addr - i2_base;
+    fill_row = (i2_stride != 0) ? fill_offset / i2_stride : 0;
+    fill_col = (i2_stride != 0) ? fill_offset % i2_stride : 0;
+    fill_bytes = (int'(width_last) + 1 - fill_col < 64) ? int'(width_last) + 1 - fill_col : 64;
+    fill_req_inside = (fill_req_addr[3:0] == 4'd0) && (fill_req_addr >= i2_base)
+                   && (fill_row <= int'(height_last)) && (fill_col % 64 == 0)
+                   && (fill_col <= int'(width_last))
+                   && (int'(fill_req_beats) == (fill_bytes + 15) / 16);
+    fill_rsp_last_expected = (rsp_beat + 1 == int'(fill_ring_beats[fill_head%RingDepth]));
+  end
+
+  // ===========================================================================
+  // Raster order and sample count
+  // ===========================================================================
+  int unsigned pix_x;
+  int unsigned pix_y;
+  int unsigned out_count;
+  int unsigned coarse_col;
+  int unsigned coarse_row;
+  logic        pass_open;
+  logic        pass_complete;
+
+  assign pass_complete = (out_count == (int'(width_last) + 1) * (int'(height_last) + 1));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass_start || pass_flush) begin
+      pix_x      <= 0;
+      pix_y      <= 0;
+      out_count  <= 0;
+      coarse_col <= 0;
+      coarse_row <= 0;
+      pass_open  <= pass_start && !pass_flush && (pass_cfg.kind == PassFirst);
+    end else begin
+      if (pix_fire) begin
+        pix_x <= (pix_x == int'(width_last)) ? 0 : pix_x + 1;
+        pix_y <= (pix_x == int'(width_last)) ? pix_y + 1 : pix_y;
+      end
+      if (out_fire) begin
+        out_count <= out_count + 1;
+      end
+      if (coarse_fire) begin
+        coarse_col <= (coarse_col == int'(coarse_width_last)) ? 0 : coarse_col + 1;
+        coarse_row <= (coarse_col == int'(coarse_width_last)) ? coarse_row + 1 : coarse_row;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // Latency FIFO
+  a_lat_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> lat_count < LatCountW'(LatDepth));
+
+  a_push_takes_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> pos_valid && pos_ready);
+
+  a_lat_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lat_count <= LatCountW'(LatDepth));
+
+  // Cache ordering
+  a_retire_after_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> retire_lines_held);
+
+  a_replace_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_push |-> users[fill_entry.row[SlotW-1:0]][int'(fill_entry.line)] == 0);
+
+  a_fill_req_inside_row :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_req_valid && fill_req_ready |-> fill_req_inside);
+
+  a_fill_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire |-> fill_head != fill_tail);
+
+  a_fill_rsp_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_fire |-> fill_rsp_last == fill_rsp_last_expected);
+
+  a_fill_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || pass_flush)
+      fill_req_valid && !fill_req_ready |=> fill_req_valid && $stable(
+      fill_req_addr
+  ) && $stable(
+      fill_req_beats
+  ));
+
+  // Streams
+  a_pix_raster :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pix_fire |-> int'(pix.x) == pix_x && int'(pix.y) == pix_y);
+
+  a_out_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_fire |-> !pass_complete);
+
+  a_out_count_at_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pass_start && pass_open |-> pass_complete);
+
+  a_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || pass_flush)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_sample
+  ));
+
+  a_coarse_eol :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coarse_fire |-> coarse_eol == (coarse_col == int'(coarse_width_last)));
+
+  a_coarse_eof :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      coarse_fire |-> coarse_eof == (coarse_col == int'(coarse_width_last)
+                                     && coarse_row == int'(coarse_height_last)));
+
+  // Idle outside first passes
+  a_idle_enables :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !active |-> !coarse_ready && !fill_req_valid && !out_valid && !req_push);
+
+  a_no_coarse_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !has_coarse |-> !coarse_ready);
+
+endmodule
+
+bind sgof_warp sgof_warp_chk #(
+    .MAX_WIDTH(MAX_WIDTH)
+) u_sgof_warp_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .pass_start        (pass.start),
+    .pass_flush        (pass.flush),
+    .pass_cfg          (pass.cfg),
+    .active            (active),
+    .has_coarse        (has_coarse),
+    .width_last        (width_last),
+    .height_last       (height_last),
+    .coarse_width_last (coarse_width_last),
+    .coarse_height_last(coarse_height_last),
+    .i2_base           (i2_base),
+    .i2_stride         (i2_stride),
+    .coarse_valid      (coarse.valid),
+    .coarse_ready      (coarse.ready),
+    .coarse_eol        (coarse.eol),
+    .coarse_eof        (coarse.eof),
+    .pix_valid         (pix_valid),
+    .pix_ready         (pix_ready),
+    .pix               (pix),
+    .pos_valid         (pos_valid),
+    .pos_ready         (pos_ready),
+    .pos               (pos),
+    .fill_push         (fill_push),
+    .fill_entry        (fill_entry),
+    .req_push          (req_push),
+    .retire            (u_data.retire),
+    .lat_count         (u_data.lat_count),
+    .fill_req_valid    (fill.req_valid),
+    .fill_req_ready    (fill.req_ready),
+    .fill_req_addr     (fill.req_addr),
+    .fill_req_beats    (fill.req_beats),
+    .fill_rsp_valid    (fill.rsp_valid),
+    .fill_rsp_ready    (fill.rsp_ready),
+    .fill_rsp_last     (fill.rsp_last),
+    .out_valid         (out.valid),
+    .out_ready         (out.ready),
+    .out_sample        (out.sample)
+);

@@ -1,0 +1,201 @@
+// =============================================================================
+// sgof_warp_fill.sv : cache fill requests and response writes
+// =============================================================================
+
+module sgof_warp_fill
+  import sgof_pkg::*;
+  import sgof_warp_pkg::*;
+#(
+    parameter  int unsigned MAX_WIDTH = DefaultMaxWidth,
+    localparam int unsigned NumLines  = (MAX_WIDTH + 63) / 64,
+    localparam int unsigned LineIdxW  = (NumLines > 1) ? $clog2(NumLines) : 1,
+    localparam int unsigned BankAddrW = SlotW - 1 + LineIdxW + 1
+) (
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        clear_i,
+    input  logic        [    AddrW-1:0] i2_base_i,
+    input  logic        [    AddrW-1:0] i2_stride_i,
+    input  logic                        push_i,
+    input  fill_entry_t                 entry_i,
+    output logic                        room_o,
+    output logic                        req_valid_o,
+    input  logic                        req_ready_i,
+    output logic        [    AddrW-1:0] req_addr_o,
+    output logic        [          2:0] req_beats_o,
+    input  logic                        rsp_valid_i,
+    output logic                        rsp_ready_o,
+    input  logic        [ AxiDataW-1:0] rsp_data_i,
+    input  logic                        rsp_last_i,
+    output logic                        bank_we_o,
+    output logic        [ BankSelW-1:0] bank_sel_o,
+    output logic        [BankAddrW-1:0] bank_addr_o,
+    output logic        [ AxiDataW-1:0] bank_wdata_o,
+    output logic        [ FillSeqW-1:0] fills_done_o
+);
+
+  localparam int unsigned HalfW = AddrW / 2;
+  localparam int unsigned LowProductW = DimW + HalfW;
+
+  typedef struct packed {
+    logic [LineColW-1:0] line;
+    logic [SlotW-1:0]    slot;
+  } track_t;
+
+  // ---------------------------------------------------------------------------
+  // Request and tracking queues
+  // ---------------------------------------------------------------------------
+  logic        queue_room;
+  logic        queue_valid;
+  logic        queue_pop;
+  fill_entry_t queue_head;
+  logic        track_room;
+  logic        track_valid;
+  logic        track_pop;
+  track_t      track_in;
+  track_t      track_head;
+
+  assign room_o        = queue_room && track_room;
+  assign track_in.line = entry_i.line;
+  assign track_in.slot = entry_i.row[SlotW-1:0];
+
+  sgof_fifo #(
+      .Width($bits(fill_entry_t)),
+      .Depth(FillDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (push_i),
+      .in_ready_o (queue_room),
+      .in_data_i  (entry_i),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    ()
+  );
+
+  sgof_fifo #(
+      .Width($bits(track_t)),
+      .Depth(TrackDepth)
+  ) u_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (push_i),
+      .in_ready_o (track_room),
+      .in_data_i  (track_in),
+      .out_valid_o(track_valid),
+      .out_ready_i(track_pop),
+      .out_data_o (track_head),
+      .count_o    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Address pipeline: base + row * stride + 64 line
+  // ---------------------------------------------------------------------------
+  // The 12 x 32 product is split into two 12 x 16 halves in one stage and
+  // summed over the next two.
+  logic                          addr1_valid;
+  logic                          addr2_valid;
+  logic                          addr3_valid;
+  logic                          addr1_advance;
+  logic                          addr2_advance;
+  logic                          addr3_advance;
+  logic                          out_advance;
+  fill_entry_t                   addr1_entry;
+  logic        [LowProductW-1:0] addr2_low;
+  logic        [      HalfW-1:0] addr2_high;
+  logic        [      AddrW-1:0] addr2_offset;
+  logic        [            2:0] addr2_beats;
+  logic        [      AddrW-1:0] addr3_row;
+  logic        [      AddrW-1:0] addr3_line;
+  logic        [            2:0] addr3_beats;
+
+  assign out_advance   = !req_valid_o || req_ready_i;
+  assign addr3_advance = !addr3_valid || out_advance;
+  assign addr2_advance = !addr2_valid || addr3_advance;
+  assign addr1_advance = !addr1_valid || addr2_advance;
+  assign queue_pop     = queue_valid && addr1_advance;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      addr1_valid <= 1'b0;
+      addr2_valid <= 1'b0;
+      addr3_valid <= 1'b0;
+      req_valid_o <= 1'b0;
+    end else begin
+      if (addr1_advance) begin
+        addr1_valid <= queue_valid;
+      end
+      if (addr2_advance) begin
+        addr2_valid <= addr1_valid;
+      end
+      if (addr3_advance) begin
+        addr3_valid <= addr2_valid;
+      end
+      if (out_advance) begin
+        req_valid_o <= addr3_valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      addr1_entry <= queue_head;
+    end
+    if (addr2_advance && addr1_valid) begin
+      addr2_low    <= addr1_entry.row * i2_stride_i[HalfW-1:0];
+      addr2_high   <= HalfW'(addr1_entry.row * i2_stride_i[AddrW-1:HalfW]);
+      addr2_offset <= AddrW'(addr1_entry.line) << LineShift;
+      addr2_beats  <= addr1_entry.beats;
+    end
+    if (addr3_advance && addr2_valid) begin
+      addr3_row   <= AddrW'(addr2_low) + {addr2_high, HalfW'(0)};
+      addr3_line  <= i2_base_i + addr2_offset;
+      addr3_beats <= addr2_beats;
+    end
+    if (out_advance && addr3_valid) begin
+      req_addr_o  <= addr3_row + addr3_line;
+      req_beats_o <= addr3_beats;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Response beats into the banks
+  // ---------------------------------------------------------------------------
+  // Beat b of a line is word 4 line + b, so its parity picks the bank and
+  // b / 2 the half of the line within that bank.
+  logic       rsp_fire;
+  logic [1:0] rsp_beat;
+  logic       bank_last;
+
+  assign rsp_ready_o = track_valid;
+  assign rsp_fire    = rsp_valid_i && rsp_ready_o;
+  assign track_pop   = rsp_fire && rsp_last_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      rsp_beat     <= '0;
+      bank_we_o    <= 1'b0;
+      bank_last    <= 1'b0;
+      fills_done_o <= '0;
+    end else begin
+      bank_we_o    <= rsp_fire;
+      bank_last    <= rsp_fire && rsp_last_i;
+      fills_done_o <= fills_done_o + FillSeqW'(bank_we_o && bank_last);
+      if (rsp_fire) begin
+        rsp_beat <= rsp_last_i ? 2'd0 : rsp_beat + 2'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_fire) begin
+      bank_sel_o   <= {track_head.slot[0], rsp_beat[0]};
+      bank_addr_o  <= {track_head.slot[SlotW-1:1], LineIdxW'(track_head.line), rsp_beat[1]};
+      bank_wdata_o <= rsp_data_i;
+    end
+  end
+
+endmodule
