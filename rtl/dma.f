@@ -1,0 +1,8 @@
+rtl/dma/sgof_dma_arb.sv
+rtl/dma/sgof_dma_buf.sv
+rtl/dma/sgof_dma_burst.sv
+rtl/dma/sgof_dma_rd.sv
+rtl/dma/sgof_dma_fill.sv
+rtl/dma/sgof_dma_wr.sv
+rtl/dma/sgof_dma.sv
+rtl/dma/sgof_dma_chk.sv

@@ -1,0 +1,613 @@
+// =============================================================================
+// sgof_dma.sv : AXI4 manager with 2-D channels and line fill
+// =============================================================================
+
+module sgof_dma
+  import sgof_pkg::*;
+#(
+    parameter int unsigned RdBufBeats   = 128,
+    parameter int unsigned FillBufBeats = 64,
+    parameter int unsigned WrBufBeats   = 32
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    sgof_dma_ctl_if.dma ctl,
+    sgof_dma_cmd_if.dma rd0_cmd,
+    sgof_dma_cmd_if.dma rd1_cmd,
+    sgof_dma_cmd_if.dma wr0_cmd,
+    sgof_dma_cmd_if.dma wr1_cmd,
+    sgof_dma_cmd_if.dma wr2_cmd,
+    sgof_dma_cmd_if.dma fill_cmd,
+    sgof_stream_if.src  rd0,
+    sgof_stream_if.src  rd1,
+    sgof_wr_if.dst      wr0,
+    sgof_wr_if.dst      wr1,
+    sgof_wr_if.dst      wr2,
+    sgof_fill_if.dma    fill,
+
+    // AXI4 manager, write address
+    output logic [AxiIdW-1:0] m_axi_awid_o,
+    output logic [ AddrW-1:0] m_axi_awaddr_o,
+    output logic [       7:0] m_axi_awlen_o,
+    output logic [       2:0] m_axi_awsize_o,
+    output logic [       1:0] m_axi_awburst_o,
+    output logic              m_axi_awlock_o,
+    output logic [       3:0] m_axi_awcache_o,
+    output logic [       2:0] m_axi_awprot_o,
+    output logic [       3:0] m_axi_awqos_o,
+    output logic              m_axi_awvalid_o,
+    input  logic              m_axi_awready_i,
+
+    // AXI4 manager, write data
+    output logic [AxiDataW-1:0] m_axi_wdata_o,
+    output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+    output logic                m_axi_wlast_o,
+    output logic                m_axi_wvalid_o,
+    input  logic                m_axi_wready_i,
+
+    // AXI4 manager, write response
+    input  logic [AxiIdW-1:0] m_axi_bid_i,
+    input  logic [       1:0] m_axi_bresp_i,
+    input  logic              m_axi_bvalid_i,
+    output logic              m_axi_bready_o,
+
+    // AXI4 manager, read address
+    output logic [AxiIdW-1:0] m_axi_arid_o,
+    output logic [ AddrW-1:0] m_axi_araddr_o,
+    output logic [       7:0] m_axi_arlen_o,
+    output logic [       2:0] m_axi_arsize_o,
+    output logic [       1:0] m_axi_arburst_o,
+    output logic              m_axi_arlock_o,
+    output logic [       3:0] m_axi_arcache_o,
+    output logic [       2:0] m_axi_arprot_o,
+    output logic [       3:0] m_axi_arqos_o,
+    output logic              m_axi_arvalid_o,
+    input  logic              m_axi_arready_i,
+
+    // AXI4 manager, read data
+    input  logic [  AxiIdW-1:0] m_axi_rid_i,
+    input  logic [AxiDataW-1:0] m_axi_rdata_i,
+    input  logic [         1:0] m_axi_rresp_i,
+    input  logic                m_axi_rlast_i,
+    input  logic                m_axi_rvalid_i,
+    output logic                m_axi_rready_o
+);
+
+  localparam int unsigned BeatsW = $clog2(MaxBurst + 1);
+  localparam int unsigned RdOutW = $clog2(MaxRdOut + 1);
+  localparam int unsigned WrOutW = $clog2(MaxWrOut + 1);
+  localparam int unsigned NumRdSrc = NumRdCh + 1;  // channels and fill
+  localparam int unsigned WrSelW = $clog2(NumWrCh);
+  localparam int unsigned NumErr = 2 * NumRdSrc + NumWrCh + 1;
+
+  localparam logic [2:0] SizeBeat = 3'd4;
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheMod = 4'b0011;
+
+  // Read sources: 0 and 1 are the channels, 2 the fill port (ARID = index)
+  logic     [NumRdSrc-1:0]               ar_req;
+  logic     [NumRdSrc-1:0]               ar_grant_raw;
+  logic     [NumRdSrc-1:0]               ar_grant;
+  logic     [NumRdSrc-1:0][   AddrW-1:0] ar_req_addr;
+  logic     [NumRdSrc-1:0][  BeatsW-1:0] ar_req_beats;
+  logic     [NumRdSrc-1:0]               r_route;
+  logic     [NumRdSrc-1:0]               rd_win_err;
+  logic     [NumRdSrc-1:0][   AddrW-1:0] rd_win_addr;
+  logic     [NumRdSrc-1:0]               rd_bus_err;
+  logic     [NumRdSrc-1:0][   AddrW-1:0] rd_bus_addr;
+  logic     [NumRdSrc-1:0]               rd_busy;
+
+  // Write channels
+  logic     [ NumWrCh-1:0]               aw_req;
+  logic     [ NumWrCh-1:0]               aw_grant_raw;
+  logic     [  WrSelW-1:0]               aw_grant_index;
+  logic     [ NumWrCh-1:0]               aw_grant;
+  logic     [ NumWrCh-1:0][   AddrW-1:0] aw_req_addr;
+  logic     [ NumWrCh-1:0][  BeatsW-1:0] aw_req_beats;
+  logic     [ NumWrCh-1:0]               aw_req_last;
+  logic     [ NumWrCh-1:0]               wr_beat_valid;
+  logic     [ NumWrCh-1:0]               wr_beat_ready;
+  logic     [ NumWrCh-1:0][AxiDataW-1:0] wr_beat_data;
+  logic     [ NumWrCh-1:0][AxiStrbW-1:0] wr_beat_strb;
+  logic     [ NumWrCh-1:0]               wr_b_valid;
+  logic     [ NumWrCh-1:0]               wr_win_err;
+  logic     [ NumWrCh-1:0][   AddrW-1:0] wr_win_addr;
+  logic     [ NumWrCh-1:0]               wr_busy;
+
+  // Read address register
+  logic                                  ar_valid;
+  logic     [  AxiIdW-1:0]               ar_id;
+  logic     [   AddrW-1:0]               ar_addr;
+  logic     [         7:0]               ar_len;
+  logic                                  ar_load;
+  logic     [  RdOutW-1:0]               rd_out;
+
+  // Read data register
+  logic                                  r_valid;
+  logic     [  AxiIdW-1:0]               r_id;
+  logic     [AxiDataW-1:0]               r_data;
+  logic                                  r_last;
+  logic                                  r_err;
+  logic                                  r_ready;
+
+  // Write address register, W order and B order
+  logic                                  aw_valid;
+  logic     [   AddrW-1:0]               aw_addr;
+  logic     [         7:0]               aw_len;
+  logic                                  aw_load;
+  logic     [  WrOutW-1:0]               wr_out;
+  logic     [  WrSelW-1:0]               aw_sel;
+  logic                                  w_order_valid;
+  logic     [  WrSelW-1:0]               w_order_ch;
+  logic     [         7:0]               w_order_len;
+  logic                                  w_order_pop;
+  logic                                  b_order_valid;
+  logic     [  WrSelW-1:0]               b_order_ch;
+  logic     [   AddrW-1:0]               b_order_addr;
+  logic                                  b_order_last;
+  logic                                  b_fire;
+  logic                                  b_ready;
+
+  // Write data register
+  logic                                  w_valid;
+  logic     [AxiDataW-1:0]               w_data;
+  logic     [AxiStrbW-1:0]               w_strb;
+  logic                                  w_last;
+  logic     [         7:0]               w_count;
+  logic                                  w_load;
+
+  // Error report
+  logic     [  NumErr-1:0]               err_new;
+  logic     [  NumErr-1:0][   AddrW-1:0] err_new_addr;
+  logic     [  NumErr-1:0]               err_pending;
+  logic     [  NumErr-1:0][   AddrW-1:0] err_addr;
+  logic     [  NumErr-1:0]               err_pick;
+  logic                                  b_err;
+  logic                                  err_valid;
+  dma_err_e                              err_kind;
+  logic     [   AddrW-1:0]               err_report_addr;
+
+  // ---------------------------------------------------------------------------
+  // Read channels and fill port
+  // ---------------------------------------------------------------------------
+  sgof_dma_rd #(
+      .BufBeats(RdBufBeats)
+  ) u_rd0 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (rd0_cmd),
+      .out       (rd0),
+      .ar_valid_o(ar_req[0]),
+      .ar_grant_i(ar_grant[0]),
+      .ar_addr_o (ar_req_addr[0]),
+      .ar_beats_o(ar_req_beats[0]),
+      .r_valid_i (r_route[0]),
+      .r_data_i  (r_data),
+      .r_last_i  (r_last),
+      .r_err_i   (r_err),
+      .win_err_o (rd_win_err[0]),
+      .win_addr_o(rd_win_addr[0]),
+      .bus_err_o (rd_bus_err[0]),
+      .bus_addr_o(rd_bus_addr[0]),
+      .busy_o    (rd_busy[0])
+  );
+
+  sgof_dma_rd #(
+      .BufBeats(RdBufBeats)
+  ) u_rd1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (rd1_cmd),
+      .out       (rd1),
+      .ar_valid_o(ar_req[1]),
+      .ar_grant_i(ar_grant[1]),
+      .ar_addr_o (ar_req_addr[1]),
+      .ar_beats_o(ar_req_beats[1]),
+      .r_valid_i (r_route[1]),
+      .r_data_i  (r_data),
+      .r_last_i  (r_last),
+      .r_err_i   (r_err),
+      .win_err_o (rd_win_err[1]),
+      .win_addr_o(rd_win_addr[1]),
+      .bus_err_o (rd_bus_err[1]),
+      .bus_addr_o(rd_bus_addr[1]),
+      .busy_o    (rd_busy[1])
+  );
+
+  sgof_dma_fill #(
+      .BufBeats(FillBufBeats)
+  ) u_fill (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (fill_cmd),
+      .fill      (fill),
+      .ar_valid_o(ar_req[2]),
+      .ar_grant_i(ar_grant[2]),
+      .ar_addr_o (ar_req_addr[2]),
+      .ar_beats_o(ar_req_beats[2]),
+      .r_valid_i (r_route[2]),
+      .r_data_i  (r_data),
+      .r_last_i  (r_last),
+      .r_err_i   (r_err),
+      .win_err_o (rd_win_err[2]),
+      .win_addr_o(rd_win_addr[2]),
+      .bus_err_o (rd_bus_err[2]),
+      .bus_addr_o(rd_bus_addr[2]),
+      .busy_o    (rd_busy[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write channels
+  // ---------------------------------------------------------------------------
+  sgof_dma_wr #(
+      .BeatBufBeats(WrBufBeats)
+  ) u_wr0 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (wr0_cmd),
+      .in        (wr0),
+      .aw_valid_o(aw_req[0]),
+      .aw_grant_i(aw_grant[0]),
+      .aw_addr_o (aw_req_addr[0]),
+      .aw_beats_o(aw_req_beats[0]),
+      .aw_last_o (aw_req_last[0]),
+      .w_valid_o (wr_beat_valid[0]),
+      .w_ready_i (wr_beat_ready[0]),
+      .w_data_o  (wr_beat_data[0]),
+      .w_strb_o  (wr_beat_strb[0]),
+      .b_valid_i (wr_b_valid[0]),
+      .b_last_i  (b_order_last),
+      .win_err_o (wr_win_err[0]),
+      .win_addr_o(wr_win_addr[0]),
+      .busy_o    (wr_busy[0])
+  );
+
+  sgof_dma_wr #(
+      .BeatBufBeats(WrBufBeats)
+  ) u_wr1 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (wr1_cmd),
+      .in        (wr1),
+      .aw_valid_o(aw_req[1]),
+      .aw_grant_i(aw_grant[1]),
+      .aw_addr_o (aw_req_addr[1]),
+      .aw_beats_o(aw_req_beats[1]),
+      .aw_last_o (aw_req_last[1]),
+      .w_valid_o (wr_beat_valid[1]),
+      .w_ready_i (wr_beat_ready[1]),
+      .w_data_o  (wr_beat_data[1]),
+      .w_strb_o  (wr_beat_strb[1]),
+      .b_valid_i (wr_b_valid[1]),
+      .b_last_i  (b_order_last),
+      .win_err_o (wr_win_err[1]),
+      .win_addr_o(wr_win_addr[1]),
+      .busy_o    (wr_busy[1])
+  );
+
+  sgof_dma_wr #(
+      .BeatBufBeats(WrBufBeats)
+  ) u_wr2 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .stop_i    (ctl.stop),
+      .cmd       (wr2_cmd),
+      .in        (wr2),
+      .aw_valid_o(aw_req[2]),
+      .aw_grant_i(aw_grant[2]),
+      .aw_addr_o (aw_req_addr[2]),
+      .aw_beats_o(aw_req_beats[2]),
+      .aw_last_o (aw_req_last[2]),
+      .w_valid_o (wr_beat_valid[2]),
+      .w_ready_i (wr_beat_ready[2]),
+      .w_data_o  (wr_beat_data[2]),
+      .w_strb_o  (wr_beat_strb[2]),
+      .b_valid_i (wr_b_valid[2]),
+      .b_last_i  (b_order_last),
+      .win_err_o (wr_win_err[2]),
+      .win_addr_o(wr_win_addr[2]),
+      .busy_o    (wr_busy[2])
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read address
+  // ---------------------------------------------------------------------------
+  assign ar_load = (!ar_valid || m_axi_arready_i) && (ar_req != '0)
+      && (rd_out < RdOutW'(MaxRdOut)) && !ctl.stop;
+
+  sgof_dma_arb #(
+      .Count(NumRdSrc)
+  ) u_ar_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (ar_req),
+      .take_i (ar_load),
+      .grant_o(ar_grant_raw)
+  );
+
+  assign ar_grant = ar_load ? ar_grant_raw : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      ar_valid <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid <= 1'b1;
+    end else if (m_axi_arready_i) begin
+      ar_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ar_load) begin
+      for (int src = 0; src < NumRdSrc; src++) begin
+        if (ar_grant_raw[src]) begin
+          ar_id   <= AxiIdW'(src);
+          ar_addr <= ar_req_addr[src];
+          ar_len  <= 8'(ar_req_beats[src] - BeatsW'(1));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rd_out <= '0;
+    end else begin
+      rd_out <= rd_out + RdOutW'(ar_load) - RdOutW'(r_valid && r_last);
+    end
+  end
+
+  assign m_axi_arid_o    = ar_id;
+  assign m_axi_araddr_o  = ar_addr;
+  assign m_axi_arlen_o   = ar_len;
+  assign m_axi_arsize_o  = SizeBeat;
+  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = CacheMod;
+  assign m_axi_arprot_o  = 3'b000;
+  assign m_axi_arqos_o   = 4'b0000;
+  assign m_axi_arvalid_o = rst_ni && ar_valid;
+
+  // ---------------------------------------------------------------------------
+  // Read data
+  // ---------------------------------------------------------------------------
+  // RREADY stays high out of reset. Every burst has its buffer space reserved
+  // before it is issued, so read data is never refused.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      r_ready <= 1'b0;
+      r_valid <= 1'b0;
+    end else begin
+      r_ready <= 1'b1;
+      r_valid <= m_axi_rvalid_i && m_axi_rready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i && m_axi_rready_o) begin
+      r_id   <= m_axi_rid_i;
+      r_data <= m_axi_rdata_i;
+      r_last <= m_axi_rlast_i;
+      r_err  <= m_axi_rresp_i[1];
+    end
+  end
+
+  assign m_axi_rready_o = rst_ni && r_ready;
+
+  always_comb begin
+    for (int src = 0; src < NumRdSrc; src++) begin
+      r_route[src] = r_valid && (r_id == AxiIdW'(src));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write address
+  // ---------------------------------------------------------------------------
+  assign aw_load = (!aw_valid || m_axi_awready_i) && (aw_req != '0)
+      && (wr_out < WrOutW'(MaxWrOut)) && !ctl.stop;
+
+  sgof_dma_arb #(
+      .Count(NumWrCh)
+  ) u_aw_arb (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (aw_req),
+      .take_i (aw_load),
+      .grant_o(aw_grant_raw)
+  );
+
+  assign aw_grant = aw_load ? aw_grant_raw : '0;
+
+  always_comb begin
+    aw_grant_index = '0;
+    for (int ch = 0; ch < NumWrCh; ch++) begin
+      if (aw_grant_raw[ch]) begin
+        aw_grant_index = WrSelW'(ch);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aw_valid <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid <= 1'b1;
+    end else if (m_axi_awready_i) begin
+      aw_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_sel  <= aw_grant_index;
+      aw_addr <= aw_req_addr[aw_grant_index];
+      aw_len  <= 8'(aw_req_beats[aw_grant_index] - BeatsW'(1));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      wr_out <= '0;
+    end else begin
+      wr_out <= wr_out + WrOutW'(aw_load) - WrOutW'(b_fire);
+    end
+  end
+
+  assign m_axi_awid_o    = WriteId;
+  assign m_axi_awaddr_o  = aw_addr;
+  assign m_axi_awlen_o   = aw_len;
+  assign m_axi_awsize_o  = SizeBeat;
+  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_awlock_o  = 1'b0;
+  assign m_axi_awcache_o = CacheMod;
+  assign m_axi_awprot_o  = 3'b000;
+  assign m_axi_awqos_o   = 4'b0000;
+  assign m_axi_awvalid_o = rst_ni && aw_valid;
+
+  // W beats follow the order in which bursts were loaded into AW
+  sgof_fifo #(
+      .Width(WrSelW + 8),
+      .Depth(MaxWrOut)
+  ) u_w_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (aw_load),
+      .in_ready_o (),
+      .in_data_i  ({aw_grant_index, 8'(aw_req_beats[aw_grant_index] - BeatsW'(1))}),
+      .out_valid_o(w_order_valid),
+      .out_ready_i(w_order_pop),
+      .out_data_o ({w_order_ch, w_order_len}),
+      .count_o    ()
+  );
+
+  sgof_fifo #(
+      .Width(WrSelW + AddrW + 1),
+      .Depth(MaxWrOut)
+  ) u_b_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (aw_load),
+      .in_ready_o (),
+      .in_data_i  ({aw_grant_index, aw_req_last[aw_grant_index], aw_req_addr[aw_grant_index]}),
+      .out_valid_o(b_order_valid),
+      .out_ready_i(b_fire),
+      .out_data_o ({b_order_ch, b_order_last, b_order_addr}),
+      .count_o    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write data
+  // ---------------------------------------------------------------------------
+  assign w_load = w_order_valid && wr_beat_valid[w_order_ch] && (!w_valid || m_axi_wready_i);
+  assign w_order_pop = w_load && (w_count == w_order_len);
+
+  always_comb begin
+    for (int ch = 0; ch < NumWrCh; ch++) begin
+      wr_beat_ready[ch] = w_load && (w_order_ch == WrSelW'(ch));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      w_valid <= 1'b0;
+      w_count <= '0;
+    end else begin
+      if (w_load) begin
+        w_valid <= 1'b1;
+        w_count <= w_order_pop ? '0 : w_count + 8'd1;
+      end else if (m_axi_wready_i) begin
+        w_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_data <= wr_beat_data[w_order_ch];
+      w_strb <= wr_beat_strb[w_order_ch];
+      w_last <= w_order_pop;
+    end
+  end
+
+  assign m_axi_wdata_o  = w_data;
+  assign m_axi_wstrb_o  = w_strb;
+  assign m_axi_wlast_o  = w_last;
+  assign m_axi_wvalid_o = rst_ni && w_valid;
+
+  // ---------------------------------------------------------------------------
+  // Write response
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_ready <= 1'b0;
+    end else begin
+      b_ready <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready_o = rst_ni && b_ready;
+  assign b_fire         = m_axi_bvalid_i && m_axi_bready_o && b_order_valid;
+  assign b_err          = b_fire && m_axi_bresp_i[1];
+
+  always_comb begin
+    for (int ch = 0; ch < NumWrCh; ch++) begin
+      wr_b_valid[ch] = b_fire && (b_order_ch == WrSelW'(ch));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error report
+  // ---------------------------------------------------------------------------
+  // One slot a source, reported lowest index first. A bus error that finds
+  // its slot still pending is merged into it.
+  assign err_new      = {b_err, rd_bus_err, wr_win_err, rd_win_err};
+  assign err_new_addr = {b_order_addr, rd_bus_addr, wr_win_addr, rd_win_addr};
+  assign err_pick     = err_pending & (~err_pending + NumErr'(1));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      err_pending <= '0;
+      err_valid   <= 1'b0;
+    end else begin
+      err_valid   <= (err_pending != '0);
+      err_pending <= (err_pending & ~err_pick) | err_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int slot = 0; slot < NumErr; slot++) begin
+      if (err_new[slot] && !(err_pending[slot] && !err_pick[slot])) begin
+        err_addr[slot] <= err_new_addr[slot];
+      end
+    end
+    for (int slot = 0; slot < NumErr; slot++) begin
+      if (err_pick[slot]) begin
+        err_report_addr <= err_addr[slot];
+        err_kind        <= (slot < NumRdSrc + NumWrCh) ? DmaErrWindow : DmaErrBus;
+      end
+    end
+  end
+
+  assign ctl.err_valid = err_valid;
+  assign ctl.err_kind  = err_kind;
+  assign ctl.err_addr  = err_report_addr;
+
+  // Every write uses one ID, and only the upper response bit marks an error
+  logic unused_response;
+  assign unused_response = ^{m_axi_bid_i, m_axi_bresp_i[0], m_axi_rresp_i[0]};
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  assign ctl.idle = (rd_busy == '0) && (wr_busy == '0) && (rd_out == '0) && (wr_out == '0)
+      && !ar_valid && !aw_valid && !w_valid && !w_order_valid && !r_valid;
+
+endmodule

@@ -1,0 +1,315 @@
+// =============================================================================
+// sgof_dma_fill.sv : line-fill port with window check
+// =============================================================================
+
+// A request that crosses a 4 KB boundary is split into two bursts, and only
+// the second one marks rsp_last.
+module sgof_dma_fill
+  import sgof_pkg::*;
+#(
+    parameter  int unsigned BufBeats = 64,
+    localparam int unsigned BeatsW   = $clog2(MaxBurst + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic stop_i,
+
+    sgof_dma_cmd_if.dma cmd,
+    sgof_fill_if.dma    fill,
+
+    // Burst request
+    output logic              ar_valid_o,
+    input  logic              ar_grant_i,
+    output logic [ AddrW-1:0] ar_addr_o,
+    output logic [BeatsW-1:0] ar_beats_o,
+
+    // Read data of this ID
+    input logic                r_valid_i,
+    input logic [AxiDataW-1:0] r_data_i,
+    input logic                r_last_i,
+    input logic                r_err_i,
+
+    // Errors
+    output logic             win_err_o,
+    output logic [AddrW-1:0] win_addr_o,
+    output logic             bus_err_o,
+    output logic [AddrW-1:0] bus_addr_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned SpaceW = $clog2(BufBeats + 1);
+  localparam int unsigned OutW = $clog2(MaxRdOut + 1);
+  localparam int unsigned ReqW = AddrW + 3;
+
+  logic              win_set;
+  logic [ AddrW-1:0] win_lo;
+  logic [   AddrW:0] win_hi;
+  logic              discard;
+  logic              discard_done;
+  logic              flush;
+  logic              blocked;
+  logic              busy;
+
+  // Requests
+  logic              req_valid;
+  logic              req_pop;
+  logic [ AddrW-1:0] req_addr;
+  logic [       2:0] req_beats;
+  logic [       1:0] req_count;
+  logic              crosses;
+  logic [       2:0] first_beats;
+  logic              second_pending;
+  logic [ AddrW-1:0] second_addr;
+  logic [       2:0] second_beats;
+
+  // Split stage and check stage
+  logic              split_valid;
+  logic [ AddrW-1:0] split_addr;
+  logic [   AddrW:0] split_end;
+  logic [       2:0] split_beats;
+  logic              split_ends_req;
+  logic              split_free;
+  logic              check_valid;
+  logic [ AddrW-1:0] check_addr;
+  logic [       2:0] check_beats;
+  logic              check_ends_req;
+  logic              check_inside;
+  logic              check_load;
+  logic              check_fail;
+
+  // Outstanding bursts
+  logic [  OutW-1:0] outstanding;
+  logic              burst_err_seen;
+  logic [ AddrW-1:0] inflight_addr;
+  logic              inflight_ends_req;
+
+  // Response buffer
+  logic [SpaceW-1:0] space;
+  logic              rsp_valid;
+  logic [AxiDataW:0] rsp_entry;
+  logic              buf_empty;
+
+  // ---------------------------------------------------------------------------
+  // Window
+  // ---------------------------------------------------------------------------
+  assign cmd.ready = rst_ni && !busy && !stop_i;
+  assign cmd.done  = 1'b0;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || stop_i) begin
+      win_set <= 1'b0;
+    end else if (cmd.valid && cmd.ready) begin
+      win_set <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd.valid && cmd.ready) begin
+      win_lo <= cmd.cmd.win_lo;
+      win_hi <= cmd.cmd.win_hi;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stop and discard
+  // ---------------------------------------------------------------------------
+  assign flush        = stop_i || discard;
+  assign discard_done = discard && (outstanding == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      discard <= 1'b0;
+      blocked <= 1'b0;
+    end else begin
+      if (stop_i && busy) begin
+        discard <= 1'b1;
+      end
+      if (check_fail) begin
+        blocked <= 1'b1;
+      end
+      if (discard_done || (stop_i && !busy)) begin
+        discard <= 1'b0;
+        blocked <= 1'b0;
+      end
+    end
+  end
+
+  assign busy = discard || (req_count != '0) || second_pending || split_valid || check_valid
+      || (outstanding != '0) || !buf_empty;
+  assign busy_o = busy;
+
+  // ---------------------------------------------------------------------------
+  // Request queue
+  // ---------------------------------------------------------------------------
+  sgof_fifo #(
+      .Width(ReqW),
+      .Depth(2)
+  ) u_requests (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (flush),
+      .in_valid_i (fill.req_valid && fill.req_ready),
+      .in_ready_o (),
+      .in_data_i  ({fill.req_beats, fill.req_addr}),
+      .out_valid_o(req_valid),
+      .out_ready_i(req_pop),
+      .out_data_o ({req_beats, req_addr}),
+      .count_o    (req_count)
+  );
+
+  assign fill.req_ready = rst_ni && !flush && (req_count != 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Split at 4 KB
+  // ---------------------------------------------------------------------------
+  assign crosses        = (req_addr[11:6] == 6'h3F) && ((3'(req_addr[5:4]) + req_beats) > 3'd4);
+  assign first_beats    = crosses ? (3'd4 - 3'(req_addr[5:4])) : req_beats;
+  assign split_free     = !split_valid || check_load;
+  assign req_pop        = split_free && req_valid && (second_pending || !crosses);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      split_valid    <= 1'b0;
+      second_pending <= 1'b0;
+    end else if (split_free) begin
+      if (second_pending) begin
+        split_valid    <= 1'b1;
+        second_pending <= 1'b0;
+      end else if (req_valid) begin
+        split_valid    <= 1'b1;
+        second_pending <= crosses;
+      end else begin
+        split_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (split_free) begin
+      if (second_pending) begin
+        split_addr     <= second_addr;
+        split_end      <= {1'b0, second_addr} + (AddrW + 1)'({second_beats, 4'b0000});
+        split_beats    <= second_beats;
+        split_ends_req <= 1'b1;
+      end else if (req_valid) begin
+        split_addr     <= req_addr;
+        split_end      <= {1'b0, req_addr} + (AddrW + 1)'({first_beats, 4'b0000});
+        split_beats    <= first_beats;
+        split_ends_req <= !crosses;
+        second_addr    <= {req_addr[AddrW-1:12] + (AddrW - 12)'(1), 12'h000};
+        second_beats   <= req_beats - first_beats;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window check
+  // ---------------------------------------------------------------------------
+  assign check_load = split_valid && (!check_valid || ar_grant_i);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      check_valid <= 1'b0;
+    end else if (check_load) begin
+      check_valid <= 1'b1;
+    end else if (ar_grant_i) begin
+      check_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_load) begin
+      check_addr     <= split_addr;
+      check_beats    <= split_beats;
+      check_ends_req <= split_ends_req;
+      check_inside   <= win_set && (split_addr >= win_lo) && (split_end <= win_hi);
+    end
+  end
+
+  assign ar_valid_o = check_valid && check_inside && !blocked && !flush
+      && (space >= SpaceW'(check_beats));
+  assign ar_addr_o = check_addr;
+  assign ar_beats_o = BeatsW'(check_beats);
+  assign check_fail = check_valid && !check_inside && !blocked && !flush;
+
+  // ---------------------------------------------------------------------------
+  // Outstanding bursts
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      outstanding    <= '0;
+      burst_err_seen <= 1'b0;
+    end else begin
+      outstanding <= outstanding + OutW'(ar_grant_i) - OutW'(r_valid_i && r_last_i);
+      if (r_valid_i) begin
+        burst_err_seen <= (burst_err_seen || r_err_i) && !r_last_i;
+      end
+    end
+  end
+
+  sgof_fifo #(
+      .Width(AddrW + 1),
+      .Depth(MaxRdOut)
+  ) u_inflight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .in_valid_i (ar_grant_i),
+      .in_ready_o (),
+      .in_data_i  ({check_ends_req, check_addr}),
+      .out_valid_o(),
+      .out_ready_i(r_valid_i && r_last_i),
+      .out_data_o ({inflight_ends_req, inflight_addr}),
+      .count_o    ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Errors
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      win_err_o <= 1'b0;
+      bus_err_o <= 1'b0;
+    end else begin
+      win_err_o <= check_fail;
+      bus_err_o <= r_valid_i && r_err_i && !burst_err_seen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (check_fail) begin
+      win_addr_o <= check_addr;
+    end
+    if (r_valid_i && r_err_i && !burst_err_seen) begin
+      bus_addr_o <= inflight_addr;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  sgof_dma_buf #(
+      .Depth(BufBeats),
+      .Width(AxiDataW + 1)
+  ) u_buf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (discard_done),
+      .reserve_i      (ar_grant_i),
+      .reserve_count_i(BeatsW'(check_beats)),
+      .space_o        (space),
+      .in_valid_i     (r_valid_i),
+      .in_data_i      ({r_last_i && inflight_ends_req, r_data_i}),
+      .out_valid_o    (rsp_valid),
+      .out_ready_i    (fill.rsp_ready && !flush),
+      .out_data_o     (rsp_entry),
+      .release_o      (),
+      .empty_o        (buf_empty)
+  );
+
+  assign fill.rsp_valid = rst_ni && rsp_valid && !flush;
+  assign fill.rsp_data  = rsp_entry[AxiDataW-1:0];
+  assign fill.rsp_last  = rsp_entry[AxiDataW];
+
+endmodule
