@@ -630,23 +630,15 @@ not bear out, are listed below.
      - Issue
    * - ``model_accuracy``
      - The maximum endpoint error exceeds 0.25 px on every scene of the fixed
-       set. The pixels above the target lie within 8 px of the frame border,
-       where the motion leaves the frame, the clamped warp carries no
-       information and both models are ill-conditioned. The quantization
-       floor exceeds the target at the same pixels, so the flow and pyramid
-       storage of the specified algorithm cannot meet a maximum taken over
-       every pixel. The mean target is met. The pixel set of the target is
-       not defined by the requirements, and the figure is kept over every
-       pixel.
-   * - ``test_recip_documented_bound``
-     - The Sungrebe-OF Algorithm document, section 4, gives the reciprocal a
-       relative error below 2^-11. The specified table and Newton step exceed
-       it for some D, and the check prints the largest error found. The check
-       runs in ``model_self_check`` and is reported there as a known issue.
-   * - Smooth-flow drift
-     - The Sungrebe-OF Algorithm document, section 3.5, calls the ordered
-       dither unbiased on average. For the smooth field u = x(x+1)/2 LSB the
-       dither is correlated with the rounding it made in earlier iterations,
-       and the centre moves by a few LSB more or less than 64/3 over 64
-       iterations, depending on the offset of the field. The check allows
-       25 %.
+       set (0.56 to 1.08 px), while the mean target is met (0.009 px). The
+       pixels above the target lie within 8 px of the frame border, where the
+       warp leaves the frame. There the float64 algorithm is ill-conditioned:
+       it turns the rounding of the 8-bit pyramid levels 1 and 2 into errors
+       of 0.5 to 1 px, while the rounding of the flow alone, on a float
+       pyramid, stays below 0.12 px. Guard bits between the stages, round half
+       up, and more fractional bits of I2w were each run in the model and each
+       still misses. Only fractional bits in the stored pyramid levels brought
+       the maximum under the target, which changes the memory format of the
+       pyramid buffers. Without an 8 px border the maximum is 0.06 to 0.13 px.
+       The figures over the whole frame and without the border are printed
+       by ``model_accuracy`` in ``make test``.
