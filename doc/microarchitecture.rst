@@ -81,7 +81,7 @@ A read element stream carries one element per handshake, right-aligned in
 64 bits, with ``eol`` on the last element of a row and ``eof`` on the last of
 the command. A write element stream takes one element per ``valid``. The
 channel returns one ``credit_ret`` pulse for every element that leaves its
-buffer. The buffer holds ``WrCredits`` (64) elements, and a producer holds
+buffer. The buffer holds ``WrCredits`` (256) elements, and a producer holds
 that many credits at the start of a pass. ``valid`` while the buffer is full
 is an overrun and is caught by an assertion.
 
@@ -108,11 +108,21 @@ exactly W*H real beats and no pad.
 3.2 Admission and credit
 ------------------------
 
-The head admits a pixel only when its inputs are valid and it holds a credit
-on every write channel the pass writes. Admitting a pixel takes one credit of
-W0, and in a first pass with records one credit of W1. A pad beat takes no
-credit. ``sgof_route`` keeps the credit counters and gives the head one
-``credit_ok`` signal.
+A write element leaves the chain a fixed number of cycles after the beat that
+pushes it out, and never before. The head therefore takes credit per beat,
+not per pixel. It counts every beat of the pass from 0, pads included. Beat n
+pushes out a W0 element when ``(W+1) * U <= n < (W+1) * U + W*H``, and in a
+first pass with records it pushes out a W1 element when
+``W+1 <= n < W+1 + W*H``. Such a beat is admitted only while the head holds a
+credit of that channel, and takes it. Other beats need no credit. A real
+pixel is admitted only when its inputs are valid as well. At most one beat is
+admitted per clock.
+
+``sgof_route`` keeps one counter per channel, loaded with ``WrCredits`` (256)
+at every pass start and flush, and gives the head ``flow_credit_ok`` and
+``rec_credit_ok``. Because a credit is held only for the latency of the chain
+(about 170 cycles with eight stages) plus the time an element waits in the
+channel buffer, 256 credits sustain one pixel per clock.
 
 3.3 Stages
 ----------

@@ -12,6 +12,7 @@ rtl/common/sgof_ram_sp.sv
 rtl/common/sgof_ram_1r1w.sv
 rtl/common/sgof_fifo.sv
 rtl/common/sgof_fifo_chk.sv
+rtl/common/sgof_beat_window.sv
 -f rtl/regs.f
 -f rtl/seq.f
 -f rtl/dma.f

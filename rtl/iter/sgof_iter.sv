@@ -18,8 +18,8 @@ module sgof_iter
     sgof_stream_if.dst rec_in,
     sgof_wr_if.src     flow_out,
 
-    input  logic credit_ok_i,
-    output logic credit_take_o
+    input  logic flow_credit_ok_i,
+    output logic flow_credit_take_o
 );
 
   typedef enum logic [1:0] {
@@ -57,8 +57,13 @@ module sgof_iter
 
   assign head_last_row   = (head_row_q == cfg.height - DimW'(1));
   assign head_last_round = (head_round_q == cfg.active_stages - 4'd1);
-  assign admit           = (head_state_q == HeadPixels) && flow_in.valid && rec_in.valid && credit_ok_i;
-  assign send_pad        = (head_state_q == HeadPads);
+  logic flow_needed;
+  logic credit_go;
+
+  // A beat that pushes a flow word out of the last stage needs a credit
+  assign credit_go       = !flow_needed || flow_credit_ok_i;
+  assign admit           = (head_state_q == HeadPixels) && flow_in.valid && rec_in.valid && credit_go;
+  assign send_pad        = (head_state_q == HeadPads) && credit_go;
 
   // A pad round is W+1 beats long, so the column runs to W there
   always_comb begin
@@ -115,9 +120,22 @@ module sgof_iter
     end
   end
 
-  assign flow_in.ready = admit;
-  assign rec_in.ready  = admit;
-  assign credit_take_o = admit;
+  assign flow_in.ready      = admit;
+  assign rec_in.ready       = admit;
+  assign flow_credit_take_o = (admit || send_pad) && flow_needed;
+
+  sgof_beat_window u_flow_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (pass_flush),
+      .start_i     (pass_start),
+      .enable_i    (later_pass),
+      .lead_units_i(cfg.active_stages),
+      .width_i     (cfg.width),
+      .height_i    (cfg.height),
+      .beat_i      (admit || send_pad),
+      .in_window_o (flow_needed)
+  );
 
   // ---------------------------------------------------------------------------
   // Stage chain

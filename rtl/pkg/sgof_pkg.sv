@@ -90,8 +90,8 @@ package sgof_pkg;
   localparam int unsigned NumWrCh     = 3;
   localparam int unsigned MaxRdOut    = 8;
   localparam int unsigned MaxWrOut    = 8;
-  localparam int unsigned WrCredits   = 64;  // elements per write channel buffer
-  localparam int unsigned CreditW     = 7;
+  localparam int unsigned WrCredits   = 256;  // elements per write channel buffer
+  localparam int unsigned CreditW     = 9;
   localparam int unsigned LineBytes   = 64;
   localparam int unsigned LineBeats   = LineBytes / BeatBytes;
 

@@ -30,9 +30,11 @@ module sgof_route
     sgof_wr_if.dst     iter_flow_out,
 
     // Datapath head credit
-    input  logic grad_credit_take,
-    input  logic iter_credit_take,
-    output logic credit_ok
+    input  logic grad_flow_take,
+    input  logic grad_rec_take,
+    input  logic iter_flow_take,
+    output logic flow_credit_ok,
+    output logic rec_credit_ok
 );
 
   logic sel_pyr;
@@ -104,22 +106,23 @@ module sgof_route
   // ---------------------------------------------------------------------------
   logic [CreditW-1:0] flow_credits;
   logic [CreditW-1:0] rec_credits;
-  logic               take;
-  logic               rec_used;
+  logic               flow_take;
+  logic               rec_take;
 
-  assign take     = grad_credit_take || iter_credit_take;
-  assign rec_used = sel_first && pass.cfg.write_records;
+  assign flow_take = sel_level && (grad_flow_take || iter_flow_take);
+  assign rec_take  = sel_first && grad_rec_take;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || pass.start || pass.flush) begin
       flow_credits <= CreditW'(WrCredits);
       rec_credits  <= CreditW'(WrCredits);
     end else begin
-      flow_credits <= flow_credits - CreditW'(take) + CreditW'(iter_flow_out.credit_ret);
-      rec_credits  <= rec_credits - CreditW'(take && rec_used) + CreditW'(grad_rec.credit_ret);
+      flow_credits <= flow_credits - CreditW'(flow_take) + CreditW'(iter_flow_out.credit_ret);
+      rec_credits  <= rec_credits - CreditW'(rec_take) + CreditW'(grad_rec.credit_ret);
     end
   end
 
-  assign credit_ok = sel_level && (flow_credits != '0) && (!rec_used || (rec_credits != '0));
+  assign flow_credit_ok = sel_level && (flow_credits != '0);
+  assign rec_credit_ok  = sel_first && (rec_credits != '0);
 
 endmodule

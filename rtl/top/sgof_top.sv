@@ -111,9 +111,11 @@ module sgof_top
   sgof_warp_if    warp ();
   sgof_beat_if    grad_beat ();
 
-  logic credit_ok;
-  logic grad_credit_take;
-  logic iter_credit_take;
+  logic flow_credit_ok;
+  logic rec_credit_ok;
+  logic grad_flow_take;
+  logic grad_rec_take;
+  logic iter_flow_take;
 
   // ---------------------------------------------------------------------------
   // Registers and sequencing
@@ -234,9 +236,11 @@ module sgof_top
       .pyr_lvl3        (pyr_lvl3),
       .grad_rec        (grad_rec),
       .iter_flow_out   (iter_flow_out),
-      .grad_credit_take(grad_credit_take),
-      .iter_credit_take(iter_credit_take),
-      .credit_ok       (credit_ok)
+      .grad_flow_take  (grad_flow_take),
+      .grad_rec_take   (grad_rec_take),
+      .iter_flow_take  (iter_flow_take),
+      .flow_credit_ok  (flow_credit_ok),
+      .rec_credit_ok   (rec_credit_ok)
   );
 
   // ---------------------------------------------------------------------------
@@ -276,9 +280,11 @@ module sgof_top
       .i1           (grad_i1),
       .warp         (warp),
       .rec          (grad_rec),
-      .out          (grad_beat),
-      .credit_ok_i  (credit_ok),
-      .credit_take_o(grad_credit_take)
+      .out               (grad_beat),
+      .flow_credit_ok_i  (flow_credit_ok),
+      .rec_credit_ok_i   (rec_credit_ok),
+      .flow_credit_take_o(grad_flow_take),
+      .rec_credit_take_o (grad_rec_take)
   );
 
   sgof_iter #(
@@ -291,9 +297,9 @@ module sgof_top
       .in           (grad_beat),
       .flow_in      (iter_flow_in),
       .rec_in       (iter_rec_in),
-      .flow_out     (iter_flow_out),
-      .credit_ok_i  (credit_ok),
-      .credit_take_o(iter_credit_take)
+      .flow_out          (iter_flow_out),
+      .flow_credit_ok_i  (flow_credit_ok),
+      .flow_credit_take_o(iter_flow_take)
   );
 
 endmodule

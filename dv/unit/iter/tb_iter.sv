@@ -28,15 +28,15 @@ module tb_iter
       .MAX_WIDTH (MAX_WIDTH),
       .NUM_STAGES(NUM_STAGES)
   ) dut (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .pass         (pass),
-      .in           (beat_in),
-      .flow_in      (flow_in),
-      .rec_in       (rec_in),
-      .flow_out     (flow_out),
-      .credit_ok_i  (credit_ok),
-      .credit_take_o(credit_take)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .pass              (pass),
+      .in                (beat_in),
+      .flow_in           (flow_in),
+      .rec_in            (rec_in),
+      .flow_out          (flow_out),
+      .flow_credit_ok_i  (credit_ok),
+      .flow_credit_take_o(credit_take)
   );
 
   initial begin
@@ -55,6 +55,32 @@ module tb_iter
       $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Route credit and the W0 buffer
+  // ---------------------------------------------------------------------------
+  // A later pass sees the router counter, gated at random by credit_percent,
+  // and W0 holds WrCredits elements that drain at a rate changed in phases.
+  // A first pass takes its credit in the gradient unit, so W0 never fills.
+  int     credits;
+  int     fill;
+  int     fill_peak;
+  int     takes;
+  int     rate;
+  int     phase;
+  int     dry;
+  int     drain_fast;
+  int     drain_low;
+  int     slow_drain;
+  int     min_rate;
+  int     expect_dry;
+
+  function automatic int drain_rate(tb_rng rng);
+    if (rng.chance(slow_drain)) begin
+      return rng.range(1, 3);
+    end
+    return rng.range(drain_low, drain_fast);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pass driver and checker
@@ -80,48 +106,75 @@ module tb_iter
     pass.cfg.active_stages = 4'(active);
     pass.cfg.iter_base     = IterW'(iter_base);
     pass.start             = 1'b1;
+    credits                = int'(WrCredits);
+    fill                   = 0;
+    fill_peak              = 0;
+    takes                  = 0;
+    dry                    = 0;
     @(negedge clk_i);
     pass.start = 1'b0;
   endtask
 
   // One pass. A first pass sends beats on `in` as the gradient unit does, a
   // later pass offers flow words and records on two streams with their own
-  // gaps and random credit. With flush_at >= 0 the pass is flushed after that
-  // many cycles and no flow word may follow.
+  // gaps. With flush_at >= 0 the pass is flushed after that many cycles and no
+  // flow word may follow.
   task automatic run_pass(tb_rng rng, int active, ref int u_exp[], ref int v_exp[], ref int u[], ref int v[],
                           ref logic [63:0] rec[], input int flush_at);
-    int pixels;
-    int total;
-    int sent;
-    int flow_sent;
-    int rec_sent;
-    int received;
-    int idle;
-    int cycles;
-    int drain;
-    bit flushed;
-    bit flow_taken;
-    bit rec_taken;
-    pixels     = width * height;
-    total      = pixels + active * (width + 1);
-    sent       = 0;
-    flow_sent  = 0;
-    rec_sent   = 0;
-    received   = 0;
-    idle       = 0;
-    cycles     = 0;
-    flushed    = 1'b0;
-    flow_taken = 1'b0;
-    rec_taken  = 1'b0;
-    drain      = 40 * NUM_STAGES + 100 + (later ? active * (width + 1) : 0);
-    while (idle < drain) begin
+    int     pixels;
+    int     total;
+    int     sent;
+    int     flow_sent;
+    int     rec_sent;
+    int     received;
+    int     idle;
+    int     cycles;
+    int     drain;
+    int     beats;
+    int     flow_from;
+    int     first_admit;
+    int     last_admit;
+    bit     flushed;
+    bit     flow_taken;
+    bit     rec_taken;
+    bit     settled;
+    real    pixel_rate;
+    pixels      = width * height;
+    total       = pixels + active * (width + 1);
+    flow_from   = active * (width + 1);
+    sent        = 0;
+    flow_sent   = 0;
+    rec_sent    = 0;
+    received    = 0;
+    idle        = 0;
+    cycles      = 0;
+    beats       = 0;
+    first_admit = 0;
+    last_admit  = 0;
+    flushed     = 1'b0;
+    flow_taken  = 1'b0;
+    rec_taken   = 1'b0;
+    settled     = 1'b1;
+    phase       = 0;
+    drain       = 40 * NUM_STAGES + 100 + (later ? active * (width + 1) : 0);
+    while (idle < drain || !settled) begin
+      int  fill_before;
+      bit  drained;
       @(negedge clk_i);
       cycles++;
 
       // Flow words into W0
+      fill_before    = fill;
+      flow_out.ready = !later || (fill_before < int'(WrCredits));
       if (flow_out.valid) begin
         if (flushed) begin
           $fatal(1, "flow word after flush at cycle %0d", cycle);
+        end
+        if (later && fill_before >= int'(WrCredits)) begin
+          $fatal(1, "W0 overrun at cycle %0d: %0d elements buffered", cycle, fill_before);
+        end
+        if (later && takes <= received) begin
+          $fatal(1, "flow word %0d reached W0 without a credit taken for it", received);
         end
         if (flush_at < 0) begin
           if (received >= pixels) begin
@@ -134,18 +187,35 @@ module tb_iter
           checked++;
         end
         received++;
+        fill += int'(later);
       end
+
+      // Drain, one credit back per element
+      if (phase == 0) begin
+        rate  = drain_rate(rng);
+        phase = rng.range(100, 3000);
+      end else begin
+        phase--;
+      end
+      drained             = later && (fill_before > 0) && rng.chance(rate);
+      fill                = fill - int'(drained);
+      fill_peak           = (fill > fill_peak) ? fill : fill_peak;
+      flow_out.credit_ret = drained;
 
       // Flush
       if (!flushed && cycles == flush_at) begin
-        pass.flush    = 1'b1;
-        beat_in.valid = 1'b0;
-        flow_in.valid = 1'b0;
-        rec_in.valid  = 1'b0;
-        credit_ok     = 1'b0;
+        pass.flush          = 1'b1;
+        beat_in.valid       = 1'b0;
+        flow_in.valid       = 1'b0;
+        rec_in.valid        = 1'b0;
+        credit_ok           = 1'b0;
+        flow_out.credit_ret = 1'b0;
+        credits             = int'(WrCredits);
+        fill                = 0;
         @(negedge clk_i);
         pass.flush = 1'b0;
         flushed    = 1'b1;
+        settled    = 1'b1;
         continue;
       end
 
@@ -176,6 +246,9 @@ module tb_iter
           idle++;
         end
       end else begin
+        bit need;
+        bit admit_expect;
+        bit pad_expect;
         // Streams hold an element until it is taken
         if (flow_taken) begin
           flow_sent++;
@@ -201,28 +274,59 @@ module tb_iter
           rec_in.eol = (rec_sent % width) == width - 1;
           rec_in.eof = rec_sent == pixels - 1;
         end
-        credit_ok = rng.chance(credit_percent);
+        credit_ok = (credits != 0) && rng.chance(credit_percent);
         #1;
-        if (flow_in.ready != (flow_in.valid && rec_in.valid && credit_ok)) begin
-          $fatal(1, "head took %b with flow %b, record %b and credit %b", flow_in.ready, flow_in.valid,
-                 rec_in.valid, credit_ok);
+
+        // Expected head decision
+        need         = (beats >= flow_from) && (beats < flow_from + pixels);
+        admit_expect = (flow_sent < pixels) && flow_in.valid && rec_in.valid && (!need || credit_ok);
+        pad_expect   = (flow_sent == pixels) && (beats < total) && (!need || credit_ok);
+        if (flow_in.ready != admit_expect || dut.send_pad != pad_expect) begin
+          $fatal(1, "head beat %0d: admit %b pad %b, expected %b and %b (flow %b, record %b, credit %b)", beats,
+                 flow_in.ready, dut.send_pad, admit_expect, pad_expect, flow_in.valid, rec_in.valid, credit_ok);
         end
-        if (credit_take != flow_in.ready) begin
-          $fatal(1, "credit take %b while the head pops %b", credit_take, flow_in.ready);
+        if (credit_take != ((admit_expect || pad_expect) && need)) begin
+          $fatal(1, "head beat %0d: credit take %b, window %b", beats, credit_take, need);
         end
+        if (admit_expect) begin
+          if (flow_sent == 0) begin
+            first_admit = cycles;
+          end
+          last_admit = cycles;
+        end
+        dry       += int'(credits == 0 && need);
+        beats     += int'(admit_expect || pad_expect);
+        takes     += int'(credit_take);
+        credits    = credits - int'(credit_take) + int'(drained);
         flow_taken = flow_in.valid && flow_in.ready;
         rec_taken  = rec_in.valid && rec_in.ready;
+        settled    = (fill == 0) && (credits == int'(WrCredits));
         if (flow_sent == pixels && rec_sent == pixels) begin
           idle++;
         end
       end
     end
-    beat_in.valid = 1'b0;
-    flow_in.valid = 1'b0;
-    rec_in.valid  = 1'b0;
-    credit_ok     = 1'b0;
+    beat_in.valid       = 1'b0;
+    flow_in.valid       = 1'b0;
+    rec_in.valid        = 1'b0;
+    credit_ok           = 1'b0;
+    flow_out.credit_ret = 1'b0;
     if (flush_at < 0 && received != pixels) begin
       $fatal(1, "%0d flow words written, expected %0d", received, pixels);
+    end
+    if (later && flush_at < 0) begin
+      if (beats != total || takes != pixels) begin
+        $fatal(1, "head sent %0d beats and took %0d credits, expected %0d and %0d", beats, takes, total, pixels);
+      end
+      pixel_rate = real'(pixels) / real'(last_admit - first_admit + 1);
+      $display("later pass, %0d stages: %0.3f pixels per clock, W0 peak %0d, out of credit %0d cycles", active,
+               pixel_rate, fill_peak, dry);
+      if (min_rate > 0 && pixel_rate * 100.0 < real'(min_rate)) begin
+        $fatal(1, "%0.3f pixels per clock, below %0d percent", pixel_rate, min_rate);
+      end
+      if (expect_dry != 0 && dry == 0) begin
+        $fatal(1, "credit never ran out, so the credit limit was not exercised");
+      end
     end
   endtask
 
@@ -247,6 +351,11 @@ module tb_iter
     if (!$value$plusargs("pass=%s", pass_kind)) pass_kind = "first";
     if (!$value$plusargs("scene=%s", scene)) scene = "random_field";
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "little_grebe";
+    if (!$value$plusargs("drain=%d", drain_fast)) drain_fast = 100;
+    if (!$value$plusargs("drain_low=%d", drain_low)) drain_low = 20;
+    if (!$value$plusargs("slow_drain=%d", slow_drain)) slow_drain = 15;
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
+    if (!$value$plusargs("expect_dry=%d", expect_dry)) expect_dry = 0;
     if (width < 16 || width > int'(MAX_WIDTH) || height < 16) begin
       $fatal(1, "width %0d or height %0d outside the tested range", width, height);
     end

@@ -1,0 +1,377 @@
+// =============================================================================
+// sgof_grad.sv : first-pass head, line window and invariant terms
+// =============================================================================
+
+module sgof_grad
+  import sgof_pkg::*;
+#(
+    parameter int unsigned MAX_WIDTH  = DefaultMaxWidth,
+    parameter int unsigned NUM_STAGES = DefaultNumStages
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    sgof_pass_if.unit  pass,
+    sgof_stream_if.dst i1,
+    sgof_warp_if.dst   warp,
+    sgof_wr_if.src     rec,
+    sgof_beat_if.src   out,
+
+    input  logic flow_credit_ok_i,
+    input  logic rec_credit_ok_i,
+    output logic flow_credit_take_o,
+    output logic rec_credit_take_o
+);
+
+  // ---------------------------------------------------------------------------
+  // Parameters and types
+  // ---------------------------------------------------------------------------
+  localparam int unsigned RowDepth = (MAX_WIDTH + 1) / 2;
+  localparam int unsigned RowAddrW = (RowDepth > 1) ? $clog2(RowDepth) : 1;
+  localparam int unsigned UnitW = $clog2(NUM_STAGES + 2);
+  localparam int unsigned SampleW = PixW + I2wW;
+
+  typedef struct packed {
+    logic [I2wW-1:0] j;
+    logic [PixW-1:0] i1;
+  } sample_t;
+
+  typedef struct packed {
+    sample_t hi;
+    sample_t lo;
+  } sample_pair_t;
+
+  typedef struct packed {
+    flow_word_t hi;
+    flow_word_t lo;
+  } flow_pair_t;
+
+  logic            first_pass;
+  logic [DimW-1:0] width;
+  logic [DimW-1:0] height;
+
+  assign first_pass = (pass.cfg.kind == PassFirst);
+  assign width      = pass.cfg.width;
+  assign height     = pass.cfg.height;
+
+  // ---------------------------------------------------------------------------
+  // Admission and pads
+  // ---------------------------------------------------------------------------
+  logic             head_run;
+  logic             pixels_done;
+  logic [ DimW-1:0] in_x;
+  logic [ DimW-1:0] in_y;
+  logic [ DimW-1:0] pad_col;
+  logic [UnitW-1:0] pad_unit;
+  logic             admit;
+  logic             pad_beat;
+  logic             beat_go;
+  logic             credit_go;
+  logic             flow_needed;
+  logic             rec_needed;
+  logic             last_pixel;
+  logic             last_pad;
+
+  // A beat that pushes an element out of the chain needs that channel's credit
+  assign credit_go   = (!flow_needed || flow_credit_ok_i) && (!rec_needed || rec_credit_ok_i);
+  assign beat_go     = first_pass && head_run && credit_go && (pixels_done || (i1.valid && warp.valid));
+  assign admit       = beat_go && !pixels_done;
+  assign pad_beat    = beat_go && pixels_done;
+  assign last_pixel  = (in_x == width - DimW'(1)) && (in_y == height - DimW'(1));
+  assign last_pad    = (pad_col == width) && (pad_unit == UnitW'(pass.cfg.active_stages));
+
+  assign i1.ready           = admit;
+  assign warp.ready         = admit;
+  assign flow_credit_take_o = beat_go && flow_needed;
+  assign rec_credit_take_o  = beat_go && rec_needed;
+
+  sgof_beat_window u_flow_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (pass.flush),
+      .start_i     (pass.start),
+      .enable_i    (first_pass),
+      .lead_units_i(pass.cfg.active_stages + 4'd1),
+      .width_i     (width),
+      .height_i    (height),
+      .beat_i      (beat_go),
+      .in_window_o (flow_needed)
+  );
+
+  sgof_beat_window u_rec_window (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (pass.flush),
+      .start_i     (pass.start),
+      .enable_i    (first_pass && pass.cfg.write_records),
+      .lead_units_i(4'd1),
+      .width_i     (width),
+      .height_i    (height),
+      .beat_i      (beat_go),
+      .in_window_o (rec_needed)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass.flush) begin
+      head_run    <= 1'b0;
+      pixels_done <= 1'b0;
+      in_x        <= '0;
+      in_y        <= '0;
+      pad_col     <= '0;
+      pad_unit    <= '0;
+    end else if (pass.start) begin
+      head_run    <= first_pass;
+      pixels_done <= 1'b0;
+      in_x        <= '0;
+      in_y        <= '0;
+      pad_col     <= '0;
+      pad_unit    <= '0;
+    end else begin
+      if (admit) begin
+        if (in_x == width - DimW'(1)) begin
+          in_x <= '0;
+          in_y <= in_y + DimW'(1);
+        end else begin
+          in_x <= in_x + DimW'(1);
+        end
+        if (last_pixel) begin
+          pixels_done <= 1'b1;
+        end
+      end
+      if (pad_beat) begin
+        if (pad_col == width) begin
+          pad_col  <= '0;
+          pad_unit <= pad_unit + UnitW'(1);
+        end else begin
+          pad_col <= pad_col + DimW'(1);
+        end
+        if (last_pad) begin
+          head_run <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Beat register
+  logic       beat_in_valid;
+  logic       beat_in_pad;
+  sample_t    beat_in_sample;
+  flow_word_t beat_in_flow;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass.flush) begin
+      beat_in_valid <= 1'b0;
+      beat_in_pad   <= 1'b0;
+    end else begin
+      beat_in_valid <= admit || pad_beat;
+      beat_in_pad   <= pad_beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      beat_in_sample <= '{j: warp.sample.i2w, i1: i1.data[PixW-1:0]};
+      beat_in_flow   <= warp.sample.w;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window sequencing
+  // ---------------------------------------------------------------------------
+  // Beat n writes the pair (n-1, n) when n is odd and reads on even beats.
+  // The sample of beat n-W comes from the low half of the last read when n-W
+  // is even, else from the high half held at the beat before. Reads run one
+  // pair ahead of their use, so at even W the read lands two beats early.
+  logic                beat_odd;
+  logic [    DimW-1:0] lead_count;
+  logic                lead_done;
+  logic [    DimW-1:0] out_x;
+  logic [    DimW-1:0] out_y;
+  logic                frame_done;
+  logic [RowAddrW-1:0] wr_addr;
+  logic [RowAddrW-1:0] rd_addr;
+  logic [RowAddrW-1:0] rd_addr_start;
+  logic                live;
+  logic                row_lo_sel;
+
+  assign live          = beat_in_valid && (!beat_in_pad || !frame_done);
+  assign row_lo_sel    = (beat_odd == width[0]);
+  assign rd_addr_start = RowAddrW'(RowDepth + 1) - RowAddrW'(half_up(width));
+
+  function automatic logic [RowAddrW-1:0] next_addr(input logic [RowAddrW-1:0] addr);
+    return (addr == RowAddrW'(RowDepth - 1)) ? '0 : addr + RowAddrW'(1);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass.flush) begin
+      beat_odd   <= 1'b0;
+      lead_count <= '0;
+      lead_done  <= 1'b0;
+      out_x      <= '0;
+      out_y      <= '0;
+      frame_done <= 1'b0;
+      wr_addr    <= '0;
+      rd_addr    <= '0;
+    end else if (pass.start) begin
+      beat_odd   <= 1'b0;
+      lead_count <= '0;
+      lead_done  <= 1'b0;
+      out_x      <= '0;
+      out_y      <= '0;
+      frame_done <= 1'b0;
+      wr_addr    <= '0;
+      rd_addr    <= rd_addr_start;
+    end else if (beat_in_valid) begin
+      beat_odd <= !beat_odd;
+      if (live) begin
+        if (beat_odd) begin
+          wr_addr <= next_addr(wr_addr);
+        end else begin
+          rd_addr <= next_addr(rd_addr);
+        end
+      end
+      if (!lead_done) begin
+        lead_count <= lead_count + DimW'(1);
+        if (lead_count == width) begin
+          lead_done <= 1'b1;
+        end
+      end else if (!frame_done) begin
+        if (out_x == width - DimW'(1)) begin
+          out_x <= '0;
+          out_y <= out_y + DimW'(1);
+          if (out_y == height - DimW'(1)) begin
+            frame_done <= 1'b1;
+          end
+        end else begin
+          out_x <= out_x + DimW'(1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Row delay RAMs
+  // ---------------------------------------------------------------------------
+  sample_t                     pair_low_sample;
+  flow_word_t                  pair_low_flow;
+  sample_t                     row_high_sample;
+  flow_word_t                  row_high_flow;
+  sample_pair_t                sample_rdata;
+  flow_pair_t                  flow_rdata;
+  logic         [RowAddrW-1:0] ram_addr;
+  sample_t                     row_sample;
+  flow_word_t                  row_flow;
+
+  assign ram_addr   = beat_odd ? wr_addr : rd_addr;
+  assign row_sample = row_lo_sel ? sample_rdata.lo : row_high_sample;
+  assign row_flow   = row_lo_sel ? flow_rdata.lo : row_high_flow;
+
+  always_ff @(posedge clk_i) begin
+    if (live && !beat_odd) begin
+      pair_low_sample <= beat_in_sample;
+      pair_low_flow   <= beat_in_flow;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (live && row_lo_sel) begin
+      row_high_sample <= sample_rdata.hi;
+      row_high_flow   <= flow_rdata.hi;
+    end
+  end
+
+  sgof_ram_sp #(
+      .Depth(RowDepth),
+      .Width(2 * SampleW)
+  ) u_sample_row (
+      .clk_i  (clk_i),
+      .en_i   (live),
+      .we_i   (beat_odd),
+      .addr_i (ram_addr),
+      .wdata_i({beat_in_sample, pair_low_sample}),
+      .rdata_o(sample_rdata)
+  );
+
+  sgof_ram_sp #(
+      .Depth(RowDepth),
+      .Width(2 * FlowWordW)
+  ) u_flow_row (
+      .clk_i  (clk_i),
+      .en_i   (live),
+      .we_i   (beat_odd),
+      .addr_i (ram_addr),
+      .wdata_i({beat_in_flow, pair_low_flow}),
+      .rdata_o(flow_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Window registers
+  // ---------------------------------------------------------------------------
+  sample_t    cur;
+  sample_t    cur_prev;
+  sample_t    row;
+  sample_t    row_prev;
+  flow_word_t flow_row;
+  flow_word_t flow_pixel;
+  logic       win_valid;
+  logic       win_pad;
+  logic       win_x_last;
+  logic       win_y_last;
+
+  always_ff @(posedge clk_i) begin
+    if (live) begin
+      cur        <= beat_in_sample;
+      cur_prev   <= cur;
+      row        <= row_sample;
+      row_prev   <= row;
+      flow_row   <= row_flow;
+      flow_pixel <= flow_row;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass.flush) begin
+      win_valid <= 1'b0;
+      win_pad   <= 1'b0;
+    end else begin
+      win_valid <= beat_in_valid && lead_done;
+      win_pad   <= frame_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_in_valid && lead_done && !frame_done) begin
+      win_x_last <= (out_x == width - DimW'(1));
+      win_y_last <= (out_y == height - DimW'(1));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Gradients and invariant terms
+  // ---------------------------------------------------------------------------
+  sgof_grad_terms u_terms (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (pass.flush),
+      .alpha2_i(pass.cfg.alpha2),
+      .valid_i (win_valid),
+      .pad_i   (win_pad),
+      .x_last_i(win_x_last),
+      .y_last_i(win_y_last),
+      .a00_i   (row_prev.i1),
+      .a10_i   (row.i1),
+      .a01_i   (cur_prev.i1),
+      .a11_i   (cur.i1),
+      .b00_i   (row_prev.j),
+      .b10_i   (row.j),
+      .b01_i   (cur_prev.j),
+      .b11_i   (cur.j),
+      .flow_i  (flow_pixel),
+      .valid_o (out.valid),
+      .beat_o  (out.beat)
+  );
+
+  assign rec.valid = out.valid && !out.beat.pad && first_pass && pass.cfg.write_records;
+  assign rec.data  = ElemW'(out.beat.rec);
+
+endmodule
