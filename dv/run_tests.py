@@ -116,6 +116,7 @@ def main():
     parser.add_argument("--filter", default="")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--label", default="test")
+    parser.add_argument("--first-fail", action="store_true", help="stop at the first failing test")
     args = parser.parse_args()
 
     tests = []
@@ -154,6 +155,9 @@ def main():
             jobs.append(pool.submit(run, test, key, args.timeout))
         for job in futures.as_completed(jobs):
             name, ok, seconds, log, reason = job.result()
+            if not ok and args.first_fail:
+                for other in jobs:
+                    other.cancel()
             if ok:
                 passed.append(name)
                 print(f"pass {name} ({seconds:.0f} s)", flush=True)
@@ -165,6 +169,8 @@ def main():
                 print(f"FAIL {name} ({reason}) log {log.relative_to(ROOT)}", flush=True)
                 print("\n".join(log.read_text().splitlines()[-20:]))
 
+    if args.first_fail and failed:
+        print(f"{args.label}: stopped at the first failure")
     if known_failed:
         print(f"known issues: {len(known_failed)} listed tests failed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")

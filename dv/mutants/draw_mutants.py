@@ -56,7 +56,18 @@ def candidate_lines(unit):
     return lines
 
 
+ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+)?[A-Za-z_][\w.]*(?:\s*\[[^\]]*\])*\s*(?:<=|=)(?!=))")
+
+
 def mutate(text, path, number):
+    # Only the right-hand side of an assignment is mutated
+    match = ASSIGNMENT.match(text)
+    head, text = (match.group(1), text[match.end():]) if match else ("", text)
+    result = mutate_expression(text, path, number)
+    return None if result is None else (result[0], head + result[1])
+
+
+def mutate_expression(text, path, number):
     order = list(range(len(OPERATORS)))
     seed = int(hashlib.sha1(f"{path.name}:{number}".encode()).hexdigest(), 16)
     order = order[seed % len(order):] + order[:seed % len(order)]
