@@ -14,7 +14,7 @@ PERF_LIST  := $(wildcard dv/tb/tests_perf.txt)
 # Shipped builds: MAX_WIDTH NUM_STAGES PYR_LEVELS
 BUILDS := 1280:8:3 320:2:1 1920:4:4 320:4:2
 
-.PHONY: all lint test perf elab mutants synth pnr format clean
+.PHONY: all lint test perf elab mutants formal synth pnr format clean
 
 all: lint test elab
 
@@ -50,8 +50,9 @@ elab:
 	  IFS=: read width stages levels <<< "$$build"; \
 	  echo "elab: MAX_WIDTH=$$width NUM_STAGES=$$stages PYR_LEVELS=$$levels"; \
 	  SGOF_PARAMS="-G MAX_WIDTH=$$width -G NUM_STAGES=$$stages -G PYR_LEVELS=$$levels" \
-	    TMPDIR=/tmp yosys -q -c syn/elab.tcl > build/elab_$$width_$$stages_$$levels.log 2>&1 \
-	    || { tail -40 build/elab_$$width_$$stages_$$levels.log; exit 1; }; \
+	    SGOF_DUMP=build/elab_$${width}_$${stages}_$${levels}.il \
+	    TMPDIR=/tmp yosys -q -c syn/elab.tcl > build/elab_$${width}_$${stages}_$${levels}.log 2>&1 \
+	    || { tail -40 build/elab_$${width}_$${stages}_$${levels}.log; exit 1; }; \
 	done
 	@echo "elab: passed"
 
@@ -62,17 +63,23 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
 
 # -----------------------------------------------------------------------------
+# Formal
+# -----------------------------------------------------------------------------
+formal:
+	$(PYTHON) dv/formal/run_formal.py -j 2
+
+# -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
 FLOW_HOME ?= /opt/orfs/flow
 
 synth:
-	TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  FLOW_VARIANT=full synth
 	$(PYTHON) syn/report.py build/flow_full full
 
 pnr:
-	TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=3 FLOW_VARIANT=small NUM_CORES=$(JOBS)
 	$(PYTHON) syn/report.py build/flow_small small
 

@@ -642,3 +642,215 @@ not bear out, are listed below.
        pyramid buffers. Without an 8 px border the maximum is 0.06 to 0.13 px.
        The figures over the whole frame and without the border are printed
        by ``model_accuracy`` in ``make test``.
+
+8 Formal proofs
+===============
+
+8.1 Harness
+-----------
+
+The proofs run SymbiYosys on ``sgof_iter`` with NUM_STAGES 2 and MAX_WIDTH 16.
+The harness ``sgof_iter_formal_top`` holds the frame at 16 x 4 pixels, applies
+reset in the first cycle and leaves every other input free under the
+assumptions below. Its flow words and records are free values. The flow word
+that a stage computes (``next_flow``) is replaced by a free value with a Yosys
+cut point, so the arithmetic of the stages is not part of the proofs. Neither
+property depends on the flow values, so the cut widens the set of behaviours
+and a proof on the cut design holds for the full design.
+
+The input assumptions follow the interface contract and are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - ``pass.start``
+     - never in the reset cycle or together with ``flush``, and never while
+       a first or later pass is running. A pass runs from its start until a
+       flush, or until its inputs are complete and 96 further cycles have
+       passed (cycles with ``flow_credit_ok`` in a later pass).
+   * - ``pass.cfg``
+     - changes only in a start cycle. ``active_stages`` is 1 or 2, the pass
+       kind and every other field are free.
+   * - ``pass.flush``
+     - free, except in a start cycle
+   * - ``in`` (first pass)
+     - beats only while the first pass runs and not in its start cycle,
+       W*H pixels then pads, at most W*H + (W+1) * ``active_stages`` beats,
+       gaps free
+   * - ``flow_in``, ``rec_in`` (later pass)
+     - valid only while the later pass runs and not in its start cycle, at
+       most W*H elements each, valid and data held until taken unless a
+       start or flush comes
+   * - ``flow_credit_ok``
+     - free
+
+8.2 Properties
+--------------
+
+Each property is a checker module bound to ``sgof_iter``, with counters and
+one-expression immediate assertions for Yosys. The same property is written
+as concurrent SVA in a second checker for Verilator. The checkers are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 50
+
+   * - Checker
+     - Tool
+     - Property
+   * - ``sgof_iter_order_prop``
+     - SymbiYosys
+     - Every pixel of every row leaves each pass exactly once, in raster
+       order.
+   * - ``sgof_iter_window_prop``
+     - SymbiYosys
+     - Stage k sees exactly the window that stage k-1 produced in the same
+       pass.
+   * - ``sgof_iter_order_sva``
+     - Verilator
+     - the order property, on every record of the pass
+   * - ``sgof_iter_window_sva``
+     - Verilator
+     - the window property, on every flow word of the pass
+
+The order checker picks one watched pixel at every start. The record of that
+pixel carries bit 0 set and every other record of the pass bit 0 clear (an
+assumption on record data only, which the design never inspects). A beat
+that leaves a stage therefore names its pixel by bit 0 of its record. The
+checker asserts that a stage emits only in a running pass and only while
+active, that real beat n of a stage carries the record of pixel n, that pads
+follow the W*H real beats, and that every active stage has emitted W*H real
+beats once the pass has drained. It also asserts that W0 receives one flow
+word in the cycle after each real beat of the last active stage, with that
+beat's flow word and not after a flush, that fewer than W*H words precede
+each write, and that W*H words have been written once the pass has drained.
+
+The window checker also picks one watched pixel at every start and keeps the
+flow word that the upstream unit produces for it. The upstream unit of
+stage 0 is the gradient unit in a first pass and the R0 flow stream taken by
+the head in a later pass. The upstream unit of stage k is stage k-1. A window
+is sampled in the cycle in which the stage registers it (``live_q[0]``), and
+its nine values are read after edge replication. For every window whose
+clamped 3x3 neighbourhood holds the watched pixel, the checker asserts that
+the pixel was produced earlier in the same pass and that both components at
+that position equal the kept word. The pick is free in both checkers, so a
+passing proof covers every pixel.
+
+8.3 Results
+-----------
+
+``make formal`` runs the simulations of section 8.4 and the proof tasks of
+``sgof_iter.sby``, and ends with ``formal: N passed, M failed``. A proof
+counts as passed only when SymbiYosys reports PASS. FAIL, UNKNOWN, ERROR and
+a time-out count as failed, and so does a missing status. The tasks are
+listed below with the run times measured by ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 26 18 26
+
+   * - Task
+     - Engine
+     - Mode
+     - Result
+     - Run time
+   * - ``order_bmc``
+     - abc bmc3
+     - bounded, depth 48
+     - PASS
+     - 71 s
+   * - ``window_bmc``
+     - abc bmc3
+     - bounded, depth 24
+     - PASS
+     - 13 s
+   * - ``order_pdr``
+     - abc pdr
+     - unbounded, limit 300 s
+     - undecided
+     - 303 s
+   * - ``window_pdr``
+     - abc pdr
+     - unbounded, limit 300 s
+     - undecided
+     - 302 s
+
+The whole run, with the simulation builds, took 7 min 12 s and ended with
+``formal: 7 passed, 2 failed``. The five simulations and the two bounded
+proofs passed, and both PDR tasks timed out.
+
+A bounded proof covers every input sequence up to its depth, counted in
+clock cycles from reset. In the harness the first window of stage 0 can
+form at cycle 22, the first beat can leave stage 0 at cycle 39 and the first
+flow word can reach W0 at cycle 40. ``window_bmc`` therefore covers the
+first two windows of stage 0, and ``order_bmc`` the first nine beats out of
+stage 0 and the first eight W0 words of a pass with one active stage. Neither
+bounded proof reaches stage 1, the pads or the end of a pass, so neither
+property is proven for a whole pass. The depths are set by run time. One
+more cycle cost 42 s at cycle 24 of the window task in a trial run, while
+stage 1 cannot emit a beat before about cycle 75 by the latencies of
+section 3 of the Sungrebe-OF Microarchitecture document.
+
+The bounded tasks use abc bmc3, because smtbmc with yices did not finish
+cycle 39 of the order task within four minutes in a trial run on a copy with
+a planted fault. When bmc3
+finds a failure, this SymbiYosys version cannot convert its trace and ends
+in ERROR, which ``run_formal.py`` reports as FAIL. A readable trace is
+obtained by running the task with ``smtbmc yices``.
+
+The PDR tasks did not converge within their limit, and earlier runs of five
+and six minutes on the same harness did not converge either. They stay in
+``make formal``, which therefore fails until an unbounded proof or a deeper
+bounded proof is found.
+
+The limits of the proofs are listed below.
+
+* Only the 16 x 4 frame is checked formally. Odd widths, other heights and
+  the other NUM_STAGES values run in simulation only.
+* The record tag is bit 0 of the record, so the other record bits are
+  compared only in simulation.
+* ``flow_out.ready`` is tied high and reset is applied only in the first
+  cycle.
+
+8.4 Simulation of the properties
+--------------------------------
+
+``dv/formal/tests.txt`` runs ``tb_iter_props`` with the two SVA checkers and
+the unit checkers of ``sgof_iter`` bound. Each test runs random first and
+later passes with random active stage counts, gaps on every input, random
+credit and flushes at random cycles, and ends with a closing start so the
+last pass is counted. Records carry their pixel index. The tests cover
+NUM_STAGES 2, 4 and 8, widths 15, 16, 17 and 251 and heights 4 to 16. A pass
+that is not flushed runs to its end, so both properties are checked on every
+pixel of every completed pass. The tests are not part of ``make test`` and run in
+``make formal``.
+
+8.5 Planted faults
+------------------
+
+The faults below are deliberate test bugs. Each was applied to a copy of the
+RTL outside the repository, and the bounded proof and the property test
+``props2_w16_h4_gaps`` were run on the copy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Fault in ``sgof_iter_stage``
+     - Bounded proof
+     - Simulation
+   * - ``left_b`` never set, so the west column is not replicated at the
+       left edge
+     - ``window_bmc`` fails at cycle 22
+     - ``a_window_word`` of stage 0 fails
+   * - ``out_beat_q.rec`` loaded from ``rec_q[StepNext-1]``, one pipeline
+       step early
+     - ``order_bmc`` fails at cycle 39
+     - ``a_out_raster`` of stage 0 fails
+   * - ``emit_a`` tied high, so beats leave before their window is full
+     - ``order_bmc`` fails at cycle 22
+     - ``a_window_made`` of stage 0 fails

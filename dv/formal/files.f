@@ -1,0 +1,11 @@
+rtl/pkg/sgof_pkg.sv
+rtl/if/sgof_pass_if.sv
+rtl/if/sgof_beat_if.sv
+rtl/if/sgof_stream_if.sv
+rtl/if/sgof_wr_if.sv
+rtl/common/sgof_ram_sp.sv
+rtl/common/sgof_beat_window.sv
+-f rtl/iter.f
+dv/formal/sgof_iter_order_sva.sv
+dv/formal/sgof_iter_window_sva.sv
+dv/formal/tb_iter_props.sv

@@ -1,0 +1,112 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_formal.py : run the sgof_iter proofs and property simulations
+# =============================================================================
+"""Runs every task of sgof_iter.sby and the simulation list tests.txt.
+
+A proof passes only when SymbiYosys ends with PASS. FAIL, UNKNOWN, ERROR, a
+time-out or a missing status counts as a failure.
+"""
+
+import argparse
+import concurrent.futures as futures
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+HERE = pathlib.Path(__file__).resolve().parent
+ROOT = HERE.parent.parent
+BUILD = ROOT / "build" / "formal"
+SBY_FILE = HERE / "sgof_iter.sby"
+SIM_LIST = HERE / "tests.txt"
+
+
+def sby_tasks():
+    tasks = []
+    in_tasks = False
+    for line in SBY_FILE.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            in_tasks = line == "[tasks]"
+            continue
+        if in_tasks and line and not line.startswith("#"):
+            tasks.append(line.split()[0])
+    return tasks
+
+
+def prove(task, timeout):
+    workdir = BUILD / task
+    start = time.time()
+    cmd = ["sby", "-f", "-d", str(workdir), SBY_FILE.name, task]
+    try:
+        result = subprocess.run(cmd, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout)
+        output = result.stdout
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout.decode() if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        return task, "TIMEOUT", time.time() - start, output
+    found = re.findall(r"DONE \((\w+), rc=\d+\)", output)
+    status = found[-1] if found else "NO STATUS"
+
+    # abc bmc3 traces do not always convert, and sby then ends in ERROR
+    if re.search(r"engine_\d+ \([^)]*\) returned FAIL", output):
+        status = "FAIL"
+    return task, status, time.time() - start, output
+
+
+def simulate(jobs):
+    cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "-j", str(jobs), "--label", "formal-sim", str(SIM_LIST)]
+    result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    print(result.stdout, end="", flush=True)
+    found = re.findall(r"^formal-sim: (\d+) passed, (\d+) failed$", result.stdout, re.MULTILINE)
+    if not found:
+        return 0, 1
+    passed, failed = (int(count) for count in found[-1])
+    if result.returncode != 0 and failed == 0:
+        failed = 1
+    return passed, failed
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=3600)
+    parser.add_argument("--no-sim", action="store_true")
+    args = parser.parse_args()
+
+    passed, failed = 0, 0
+
+    # Property simulations
+    if not args.no_sim:
+        sim_passed, sim_failed = simulate(args.jobs)
+        passed += sim_passed
+        failed += sim_failed
+
+    # Proofs
+    tasks = sby_tasks()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = [pool.submit(prove, task, args.timeout) for task in tasks]
+        for run in futures.as_completed(runs):
+            task, status, seconds, output = run.result()
+            (BUILD / f"{task}.log").write_text(output)
+            if status == "PASS":
+                passed += 1
+                print(f"proof pass {task} ({seconds:.0f} s)", flush=True)
+            else:
+                failed += 1
+                print(f"proof FAIL {task} ({status}, {seconds:.0f} s) log build/formal/{task}.log", flush=True)
+                print("\n".join(line for line in output.splitlines() if "Assert failed" in line
+                                or "summary" in line or "ERROR" in line)[-3000:])
+
+    if not tasks:
+        failed += 1
+        print("formal: no proof task found")
+    print(f"formal: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,45 @@
+# =============================================================================
+# sgof_iter.sby : sgof_iter proofs, NUM_STAGES 2, 16-pixel rows
+# =============================================================================
+
+[tasks]
+order_bmc  order bmc
+window_bmc window bmc
+order_pdr  order pdr
+window_pdr window pdr
+
+[options]
+bmc: mode bmc
+order_bmc: depth 48
+window_bmc: depth 24
+pdr: mode prove
+pdr: timeout 300
+
+[engines]
+bmc: abc bmc3
+pdr: abc pdr
+
+[script]
+order:  read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_formal_top.sv sgof_iter_order_prop.sv
+window: read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_formal_top.sv sgof_iter_window_prop.sv
+hierarchy -top sgof_iter_formal_top
+proc
+
+# Flow arithmetic replaced by free values
+cutpoint w:*u_stage.next_flow
+prep -top sgof_iter_formal_top
+
+[files]
+../../rtl/pkg/sgof_pkg.sv
+../../rtl/if/sgof_pass_if.sv
+../../rtl/if/sgof_beat_if.sv
+../../rtl/if/sgof_stream_if.sv
+../../rtl/if/sgof_wr_if.sv
+../../rtl/common/sgof_ram_sp.sv
+../../rtl/common/sgof_beat_window.sv
+../../rtl/iter/sgof_iter_delay.sv
+../../rtl/iter/sgof_iter_stage.sv
+../../rtl/iter/sgof_iter.sv
+sgof_iter_formal_top.sv
+sgof_iter_order_prop.sv
+sgof_iter_window_prop.sv
