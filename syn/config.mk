@@ -2,7 +2,7 @@
 # config.mk : OpenROAD flow settings for ASAP7
 # =============================================================================
 
-SGOF_ROOT        ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+SGOF_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SGOF_MAX_WIDTH   ?= 1280
 SGOF_NUM_STAGES  ?= 8
 SGOF_PYR_LEVELS  ?= 3

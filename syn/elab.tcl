@@ -2,17 +2,31 @@
 # elab.tcl : Yosys elaboration checks of the whole design
 # =============================================================================
 
-yosys -import
-
 set params [split $::env(SGOF_PARAMS)]
-read_slang -D SYNTHESIS --ignore-assertions --top sgof_top {*}$params {*}[exec syn/files.sh]
-hierarchy -check -top sgof_top
-proc
+set dump $::env(SGOF_DUMP)
+yosys read_slang -D SYNTHESIS --ignore-assertions --top sgof_top {*}$params {*}[exec syn/files.sh]
+yosys hierarchy -check -top sgof_top
+yosys proc
 
 # Latches
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+yosys select -assert-none {t:$dlatch t:$adlatch t:$dlatchsr t:$sr}
 
-# Loops, undriven and multiply driven nets
-flatten
-opt_clean
-check -assert
+# Loops and multiply driven nets
+yosys flatten
+yosys opt_clean
+yosys check -assert
+
+# Undriven nets: the frontend ties them to x, so look for x constants
+yosys write_rtlil $dump
+set undriven {}
+set handle [open $dump r]
+while {[gets $handle line] >= 0} {
+  if {[regexp {^  connect\s+(\S+)\s+\d+'[01]*x} $line -> net]} {
+    lappend undriven $net
+  }
+}
+close $handle
+if {[llength $undriven] > 0} {
+  puts "elab: undriven nets: [join [lrange $undriven 0 40] { }]"
+  exit 1
+}
