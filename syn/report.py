@@ -44,13 +44,13 @@ if final.exists():
             sys.exit(f"report: {corner_key} not found in 6_finish.rpt")
         figures[corner_key] = float(match.group(1))
 else:
-    sta = subprocess.run(["openroad", "-no_init", "-exit", str(pathlib.Path(__file__).parent / "sta.tcl")],
+    sta = subprocess.run(["sta", "-no_init", "-exit", str(pathlib.Path(__file__).parent / "sta.tcl")],
                          env={**__import__("os").environ, "SGOF_NETLIST": str(results / "1_2_yosys.v"),
                               "SGOF_SDC": str(results / "1_2_yosys.sdc"),
                               "SGOF_PLATFORM": str(flow / "platforms/asap7")},
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (reports / "sgof_sta.log").write_text(sta.stdout)
-    match = re.search(r"^worst setup slack\s+(-?[\d.]+)", sta.stdout, re.M)
+    match = re.search(r"^worst slack\s+(-?[\d.]+)", sta.stdout, re.M)
     if sta.returncode != 0 or not match:
         sys.exit("report: STA of the synthesized netlist failed, see sgof_sta.log")
     figures["setup_wns"] = float(match.group(1))

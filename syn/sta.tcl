@@ -15,6 +15,6 @@ read_verilog $::env(SGOF_NETLIST)
 link_design sgof_top
 read_sdc $::env(SGOF_SDC)
 
-set slack [sta::worst_slack_cmd max]
-puts "worst setup slack [format %.1f $slack]"
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
+report_worst_slack -max -digits 1
+report_tns -digits 1
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1
