@@ -14,6 +14,11 @@ PERF_LIST  := $(wildcard dv/tb/tests_perf.txt)
 # Shipped builds: MAX_WIDTH NUM_STAGES PYR_LEVELS
 BUILDS := 1280:8:3 320:2:1 1920:4:4 320:4:2
 
+# slang waivers: default branches stay in full case statements so that an
+# unreachable encoding still decodes to a known value, and explicit width
+# casts mark every width change at a parameterized boundary.
+SLANG_WAIVERS := -Wno-case-redundant-default -Wno-useless-cast
+
 .PHONY: all lint test perf elab mutants formal synth pnr format clean
 
 all: lint test elab
@@ -28,8 +33,8 @@ lint:
 	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/sgof.f --top-module sgof_top \
 	    -GMAX_WIDTH=$$width -GNUM_STAGES=$$stages -GPYR_LEVELS=$$levels; \
 	  echo "lint: slang MAX_WIDTH=$$width NUM_STAGES=$$stages PYR_LEVELS=$$levels"; \
-	  slang -Weverything --top sgof_top -f rtl/sgof.f -G MAX_WIDTH=$$width -G NUM_STAGES=$$stages \
-	    -G PYR_LEVELS=$$levels -Wno-unused-def -Wno-implicit-port-type-mismatch -q; \
+	  slang -Wextra -Werror $(SLANG_WAIVERS) --top sgof_top -f rtl/sgof.f -G MAX_WIDTH=$$width \
+	    -G NUM_STAGES=$$stages -G PYR_LEVELS=$$levels -q; \
 	done
 	@echo "lint: passed"
 
@@ -37,10 +42,10 @@ lint:
 # Simulation
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) $(MODEL_LIST) $(UNIT_LISTS) $(TOP_LIST)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --opt=-O0 $(MODEL_LIST) $(UNIT_LISTS) $(TOP_LIST)
 
 perf:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --label perf $(PERF_LIST)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --opt=-O2 --label perf $(PERF_LIST)
 
 # -----------------------------------------------------------------------------
 # Elaboration checks

@@ -114,7 +114,9 @@ Offset  Name            Access  Description
 ======  ==============  ======  ===========================================
 
 The registers from 0x040 to 0x070 are the staging registers. They reset to
-zero and are not used by a job until they are pushed.
+zero and are not used by a job until they are pushed. Bits outside the fields
+of ALPHA2, ITERS and TAG read as zero. ALPHA2 reads back the value written,
+and a zero ALPHA2 is replaced by one in the descriptor at the push.
 
 The fields of CONFIG, CTRL, STATUS, STICKY, IRQ_STATUS and CPL_INFO are listed
 below.
@@ -208,7 +210,9 @@ Code   Result        Cause
 A failure is latched in the cycle an abort is accepted while a job is active,
 a descriptor is found invalid, or the first error response or window violation
 of the job is seen. In that cycle the queue is emptied and the failure hold
-starts. The job then issues no new burst, waits for every outstanding burst
+starts. A burst may still start in the four cycles after the failing response
+or the abort write, and from the fifth cycle on none starts. The job
+waits for every outstanding burst
 (an issued write burst always completes its W beats), clears the datapath and
 writes its completion record. An invalid job issues no memory traffic. The
 first failing address is the address of the burst that failed, or zero for

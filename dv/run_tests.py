@@ -49,13 +49,16 @@ def parse_list(path):
     return tests
 
 
+OPT = ["-O1"]
+
+
 def build_key(test):
-    text = " ".join([str(test["folder"]), test["top"]] + sorted(test["params"]))
+    text = " ".join([str(test["folder"]), test["top"], OPT[0]] + sorted(test["params"]))
     digest = hashlib.sha1(text.encode()).hexdigest()[:10]
     return f"{test['folder'].name}_{test['top']}_{digest}"
 
 
-def build(key, test, jobs):
+def build(key, test, jobs, opt):
     out = BUILD / "sim" / key
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
@@ -63,7 +66,7 @@ def build(key, test, jobs):
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
         "--top-module", test["top"], "-Mdir", str(out / "obj"), "-o", "sim",
-        "--build-jobs", str(jobs), "-CFLAGS", "-O1",
+        "--build-jobs", str(jobs), "-CFLAGS", opt,
         "-f", str(test["folder"] / "files.f"),
     ] + test["params"]
     start = time.time()
@@ -117,7 +120,9 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--label", default="test")
     parser.add_argument("--first-fail", action="store_true", help="stop at the first failing test")
+    parser.add_argument("--opt", default="-O1", help="C++ optimization of the simulation models")
     args = parser.parse_args()
+    OPT[0] = args.opt
 
     tests = []
     for path in args.lists:
@@ -136,7 +141,7 @@ def main():
             builds.setdefault(build_key(test), test)
     failed_builds = set()
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, ok, seconds, log in pool.map(lambda item: build(item[0], item[1], 2), builds.items()):
+        for key, ok, seconds, log in pool.map(lambda item: build(item[0], item[1], 2, args.opt), builds.items()):
             print(f"build {'ok  ' if ok else 'FAIL'} {key} ({seconds:.0f} s)", flush=True)
             if not ok:
                 failed_builds.add(key)

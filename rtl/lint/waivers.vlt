@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*_chk.sv"
 
 // Checkers compare against values a fixed pipeline depth back.
 lint_off -rule TICKCOUNT -file "*_chk.sv"
+
+// Generic occupancy checks are constant for depths that fill their counter.
+lint_off -rule CMPCONST -file "*_chk.sv"

@@ -1,0 +1,111 @@
+// =============================================================================
+// sgof_apb_bfm.sv : APB4 manager bus functional model
+// =============================================================================
+
+module sgof_apb_bfm (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+
+    output logic        psel_o,
+    output logic        penable_o,
+    output logic        pwrite_o,
+    output logic [11:0] paddr_o,
+    output logic [31:0] pwdata_o,
+    output logic [3:0]  pstrb_o,
+    output logic [2:0]  pprot_o,
+    input  logic [31:0] prdata_i,
+    input  logic        pready_i,
+    input  logic        pslverr_i
+);
+
+  // ===========================================================================
+  // Error expectation codes
+  // ===========================================================================
+
+  localparam int ExpectOkay  = 0;
+  localparam int ExpectError = 1;
+  localparam int ExpectAny   = 2;
+
+  int unsigned idle_cycles = 0;
+  bit          last_error;
+  logic [31:0] last_rdata;
+  int unsigned transfers;
+
+  initial begin
+    psel_o    = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o  = 1'b0;
+    paddr_o   = '0;
+    pwdata_o  = '0;
+    pstrb_o   = '0;
+    pprot_o   = '0;
+  end
+
+  // ===========================================================================
+  // Transfer
+  // ===========================================================================
+
+  // Tasks are entered right after a rising edge and return right after the
+  // edge that ends the access phase, so transfers can run back to back.
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                          input logic [3:0] strb, input int expect_error,
+                          output logic [31:0] rdata);
+    psel_o    <= 1'b1;
+    penable_o <= 1'b0;
+    pwrite_o  <= write;
+    paddr_o   <= addr;
+    pwdata_o  <= write ? data : 32'h0;
+    pstrb_o   <= write ? strb : 4'h0;
+    pprot_o   <= 3'b000;
+    @(posedge clk_i);
+
+    penable_o <= 1'b1;
+    @(posedge clk_i);
+
+    if (pready_i !== 1'b1) begin
+      $fatal(1, "apb: PREADY low in the access phase at 0x%03h (wait states are not allowed)", addr);
+    end
+    if (pslverr_i !== 1'b0 && pslverr_i !== 1'b1) begin
+      $fatal(1, "apb: PSLVERR unknown at 0x%03h", addr);
+    end
+    last_error = pslverr_i;
+    last_rdata = prdata_i;
+    rdata      = prdata_i;
+    transfers++;
+    if (expect_error == ExpectOkay && pslverr_i) begin
+      $fatal(1, "apb: unexpected PSLVERR on %s at 0x%03h", write ? "write" : "read", addr);
+    end
+    if (expect_error == ExpectError && !pslverr_i) begin
+      $fatal(1, "apb: PSLVERR expected on %s at 0x%03h", write ? "write" : "read", addr);
+    end
+
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
+    pwrite_o  <= 1'b0;
+    repeat (idle_cycles) @(posedge clk_i);
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,
+                           input int expect_err);
+    logic [31:0] unused;
+    transfer(1'b1, addr, data, strb, expect_err, unused);
+  endtask
+
+  task automatic apb_read(input logic [11:0] addr, output logic [31:0] data, input int expect_err);
+    transfer(1'b0, addr, 32'h0, 4'h0, expect_err, data);
+  endtask
+
+  // ===========================================================================
+  // Protocol checks
+  // ===========================================================================
+
+  always @(posedge clk_i) begin
+    if (!rst_ni && pready_i !== 1'b0) begin
+      $fatal(1, "apb: PREADY high while rst_ni is low");
+    end
+    if (rst_ni && psel_o && penable_o && pready_i && $isunknown(prdata_i) && !pwrite_o) begin
+      $fatal(1, "apb: PRDATA unknown at 0x%03h", paddr_o);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1648 @@
+// =============================================================================
+// sgof_tb.sv : Sungrebe-OF top-level testbench
+// =============================================================================
+
+module sgof_tb;
+  import sgof_pkg::AxiIdW;
+  import sgof_pkg::AddrW;
+  import sgof_pkg::AxiDataW;
+  import sgof_pkg::AxiStrbW;
+  import sgof_pkg::BeatBytes;
+  import sgof_pkg::MaxBurst;
+  import sgof_pkg::MaxHeight;
+  import sgof_pkg::MinLevelDim;
+  import sgof_pkg::MaxLevels;
+  import sgof_pkg::MaxIters;
+  import sgof_pkg::DefaultMaxWidth;
+  import sgof_pkg::DefaultNumStages;
+  import sgof_pkg::DefaultPyrLevels;
+
+  parameter int unsigned MAX_WIDTH  = DefaultMaxWidth;
+  parameter int unsigned NUM_STAGES = DefaultNumStages;
+  parameter int unsigned PYR_LEVELS = DefaultPyrLevels;
+
+  // ===========================================================================
+  // Register map
+  // ===========================================================================
+
+  localparam logic [11:0] RegId        = 12'h000;
+  localparam logic [11:0] RegConfig    = 12'h004;
+  localparam logic [11:0] RegCtrl      = 12'h008;
+  localparam logic [11:0] RegStatus    = 12'h00c;
+  localparam logic [11:0] RegSticky    = 12'h010;
+  localparam logic [11:0] RegIrqStatus = 12'h014;
+  localparam logic [11:0] RegIrqEnable = 12'h018;
+  localparam logic [11:0] RegCplInfo   = 12'h020;
+  localparam logic [11:0] RegCplAddr   = 12'h024;
+  localparam logic [11:0] RegCplCycles = 12'h028;
+  localparam logic [11:0] RegCplPop    = 12'h02c;
+  localparam logic [11:0] RegStaging   = 12'h040;
+
+  localparam int NumStaging = 13;
+  localparam int DPrevBase    = 0;
+  localparam int DPrevStride  = 1;
+  localparam int DNewBase     = 2;
+  localparam int DNewStride   = 3;
+  localparam int DPrevPyrBase = 4;
+  localparam int DNewPyrBase  = 5;
+  localparam int DFlowBase    = 6;
+  localparam int DFlowStride  = 7;
+  localparam int DWorkBase    = 8;
+  localparam int DSize        = 9;
+  localparam int DAlpha2      = 10;
+  localparam int DIters       = 11;
+  localparam int DTag         = 12;
+
+  localparam int BaseFields[6] = '{DPrevBase, DNewBase, DPrevPyrBase, DNewPyrBase, DFlowBase, DWorkBase};
+
+  localparam logic [31:0] IdValue   = 32'h5347_4f46;
+  localparam logic [31:0] CtrlPush  = 32'h1;
+  localparam logic [31:0] CtrlAbort = 32'h2;
+  localparam logic [31:0] CtrlClear = 32'h4;
+
+  localparam int ResDone        = 0;
+  localparam int ResInvalid     = 1;
+  localparam int ResBusError    = 2;
+  localparam int ResWindowError = 3;
+  localparam int ResAborted     = 4;
+
+  localparam int ExpectOkay  = 0;
+  localparam int ExpectError = 1;
+  localparam int ExpectAny   = 2;
+
+  localparam int          DirRead    = 1;
+  localparam int          DirWrite   = 2;
+  localparam logic [32:0] AddressTop = 33'h1_0000_0000;
+
+  typedef logic [31:0] desc_t[NumStaging];
+
+  // ===========================================================================
+  // Clock, reset and the engine
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [11:0]         paddr;
+  logic [31:0]         pwdata;
+  logic [3:0]          pstrb;
+  logic [2:0]          pprot;
+  logic [31:0]         prdata;
+  logic                pready;
+  logic                pslverr;
+
+  logic [AxiIdW-1:0]   awid;
+  logic [AddrW-1:0]    awaddr;
+  logic [7:0]          awlen;
+  logic [2:0]          awsize;
+  logic [1:0]          awburst;
+  logic                awlock;
+  logic [3:0]          awcache;
+  logic [2:0]          awprot;
+  logic [3:0]          awqos;
+  logic                awvalid;
+  logic                awready;
+  logic [AxiDataW-1:0] wdata;
+  logic [AxiStrbW-1:0] wstrb;
+  logic                wlast;
+  logic                wvalid;
+  logic                wready;
+  logic [AxiIdW-1:0]   bid;
+  logic [1:0]          bresp;
+  logic                bvalid;
+  logic                bready;
+  logic [AxiIdW-1:0]   arid;
+  logic [AddrW-1:0]    araddr;
+  logic [7:0]          arlen;
+  logic [2:0]          arsize;
+  logic [1:0]          arburst;
+  logic                arlock;
+  logic [3:0]          arcache;
+  logic [2:0]          arprot;
+  logic [3:0]          arqos;
+  logic                arvalid;
+  logic                arready;
+  logic [AxiIdW-1:0]   rid;
+  logic [AxiDataW-1:0] rdata;
+  logic [1:0]          rresp;
+  logic                rlast;
+  logic                rvalid;
+  logic                rready;
+  logic                irq;
+
+  sgof_apb_bfm u_apb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  sgof_axi_mem u_mem (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .awid_i   (awid),
+      .awaddr_i (awaddr),
+      .awlen_i  (awlen),
+      .awsize_i (awsize),
+      .awburst_i(awburst),
+      .awlock_i (awlock),
+      .awcache_i(awcache),
+      .awprot_i (awprot),
+      .awqos_i  (awqos),
+      .awvalid_i(awvalid),
+      .awready_o(awready),
+      .wdata_i  (wdata),
+      .wstrb_i  (wstrb),
+      .wlast_i  (wlast),
+      .wvalid_i (wvalid),
+      .wready_o (wready),
+      .bid_o    (bid),
+      .bresp_o  (bresp),
+      .bvalid_o (bvalid),
+      .bready_i (bready),
+      .arid_i   (arid),
+      .araddr_i (araddr),
+      .arlen_i  (arlen),
+      .arsize_i (arsize),
+      .arburst_i(arburst),
+      .arlock_i (arlock),
+      .arcache_i(arcache),
+      .arprot_i (arprot),
+      .arqos_i  (arqos),
+      .arvalid_i(arvalid),
+      .arready_o(arready),
+      .rid_o    (rid),
+      .rdata_o  (rdata),
+      .rresp_o  (rresp),
+      .rlast_o  (rlast),
+      .rvalid_o (rvalid),
+      .rready_i (rready)
+  );
+
+  sgof_top #(
+      .MAX_WIDTH (MAX_WIDTH),
+      .NUM_STAGES(NUM_STAGES),
+      .PYR_LEVELS(PYR_LEVELS)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .psel_i         (psel),
+      .penable_i      (penable),
+      .pwrite_i       (pwrite),
+      .paddr_i        (paddr),
+      .pwdata_i       (pwdata),
+      .pstrb_i        (pstrb),
+      .pprot_i        (pprot),
+      .prdata_o       (prdata),
+      .pready_o       (pready),
+      .pslverr_o      (pslverr),
+      .m_axi_awid_o   (awid),
+      .m_axi_awaddr_o (awaddr),
+      .m_axi_awlen_o  (awlen),
+      .m_axi_awsize_o (awsize),
+      .m_axi_awburst_o(awburst),
+      .m_axi_awlock_o (awlock),
+      .m_axi_awcache_o(awcache),
+      .m_axi_awprot_o (awprot),
+      .m_axi_awqos_o  (awqos),
+      .m_axi_awvalid_o(awvalid),
+      .m_axi_awready_i(awready),
+      .m_axi_wdata_o  (wdata),
+      .m_axi_wstrb_o  (wstrb),
+      .m_axi_wlast_o  (wlast),
+      .m_axi_wvalid_o (wvalid),
+      .m_axi_wready_i (wready),
+      .m_axi_bid_i    (bid),
+      .m_axi_bresp_i  (bresp),
+      .m_axi_bvalid_i (bvalid),
+      .m_axi_bready_o (bready),
+      .m_axi_arid_o   (arid),
+      .m_axi_araddr_o (araddr),
+      .m_axi_arlen_o  (arlen),
+      .m_axi_arsize_o (arsize),
+      .m_axi_arburst_o(arburst),
+      .m_axi_arlock_o (arlock),
+      .m_axi_arcache_o(arcache),
+      .m_axi_arprot_o (arprot),
+      .m_axi_arqos_o  (arqos),
+      .m_axi_arvalid_o(arvalid),
+      .m_axi_arready_i(arready),
+      .m_axi_rid_i    (rid),
+      .m_axi_rdata_i  (rdata),
+      .m_axi_rresp_i  (rresp),
+      .m_axi_rlast_i  (rlast),
+      .m_axi_rvalid_i (rvalid),
+      .m_axi_rready_o (rready),
+      .irq_o          (irq)
+  );
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  longint unsigned max_cycles = 2_000_000;
+
+  always @(posedge clk) begin
+    if (u_mem.cycle >= max_cycles) begin
+      $display("watchdog: %0d read and %0d write bursts, %0d read and %0d write beats, last address handshake at cycle %0d",
+               u_mem.rd_bursts, u_mem.wr_bursts, u_mem.rd_beats, u_mem.wr_beats, u_mem.last_addr_cycle);
+      $display("watchdog: %0d reads, %0d writes and %0d W beats outstanding, ARVALID %0b AWVALID %0b WVALID %0b",
+               u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats(), arvalid, awvalid,
+               wvalid);
+      $fatal(1, "watchdog: no verdict after %0d cycles", max_cycles);
+    end
+  end
+
+  // ===========================================================================
+  // Case state
+  // ===========================================================================
+
+  string          case_dir;
+  string          params[string];
+  int             case_jobs;
+  desc_t          desc;
+  int             expect_result;
+  bit             pyramid_only;
+  logic [AxiDataW-1:0] expect_word[bit [28:0]];
+  logic [AxiStrbW-1:0] expect_mask[bit [28:0]];
+  longint unsigned expect_flow_bytes;
+  longint unsigned expect_pyr_bytes;
+
+  longint unsigned push_cycle;
+  logic [31:0]     cpl_info;
+  logic [31:0]     cpl_addr;
+  logic [31:0]     cpl_cycles;
+
+  // ===========================================================================
+  // Geometry and buffer layout
+  // ===========================================================================
+
+  function automatic longint unsigned r16(longint unsigned n);
+    return (n + 15) / 16 * 16;
+  endfunction
+
+  function automatic int unsigned desc_width(desc_t d);
+    return d[DSize][15:0];
+  endfunction
+
+  function automatic int unsigned desc_height(desc_t d);
+    return d[DSize][31:16];
+  endfunction
+
+  function automatic int unsigned level_dim(int unsigned dim, int unsigned level);
+    int unsigned n;
+    n = dim;
+    for (int l = 0; l < int'(level); l++) n = (n + 1) / 2;
+    return n;
+  endfunction
+
+  function automatic int unsigned level_iters(desc_t d, int unsigned level);
+    return (d[DIters] >> (8 * level)) & 32'h7f;
+  endfunction
+
+  function automatic bit desc_pyramid_only(desc_t d);
+    return d[DTag][16];
+  endfunction
+
+  function automatic longint unsigned pyr_offset(desc_t d, int unsigned level);
+    longint unsigned offset;
+    offset = 0;
+    for (int unsigned l = 1; l < level; l++) begin
+      offset += r16(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+    end
+    return offset;
+  endfunction
+
+  function automatic longint unsigned work_flow_offset(desc_t d, int unsigned level);
+    longint unsigned offset;
+    offset = r16(8 * desc_width(d)) * desc_height(d);
+    for (int unsigned l = 1; l < level; l++) begin
+      offset += r16(4 * level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+    end
+    return offset;
+  endfunction
+
+  // Start, stride, rows and row bytes of the image or flow of one level
+  function automatic void i1_region(desc_t d, int unsigned level, output longint unsigned start,
+                                    output longint unsigned stride, output int unsigned rows,
+                                    output int unsigned row_bytes);
+    rows      = level_dim(desc_height(d), level);
+    row_bytes = level_dim(desc_width(d), level);
+    if (level == 0) begin
+      start  = d[DPrevBase];
+      stride = d[DPrevStride];
+    end else begin
+      start  = longint'(d[DPrevPyrBase]) + pyr_offset(d, level);
+      stride = r16(row_bytes);
+    end
+  endfunction
+
+  function automatic void new_region(desc_t d, int unsigned level, output longint unsigned start,
+                                     output longint unsigned stride, output int unsigned rows,
+                                     output int unsigned row_bytes);
+    rows      = level_dim(desc_height(d), level);
+    row_bytes = level_dim(desc_width(d), level);
+    if (level == 0) begin
+      start  = d[DNewBase];
+      stride = d[DNewStride];
+    end else begin
+      start  = longint'(d[DNewPyrBase]) + pyr_offset(d, level);
+      stride = r16(row_bytes);
+    end
+  endfunction
+
+  function automatic void flow_region(desc_t d, int unsigned level, output longint unsigned start,
+                                      output longint unsigned stride, output int unsigned rows,
+                                      output int unsigned row_bytes);
+    rows      = level_dim(desc_height(d), level);
+    row_bytes = 4 * level_dim(desc_width(d), level);
+    if (level == 0) begin
+      start  = d[DFlowBase];
+      stride = d[DFlowStride];
+    end else begin
+      start  = longint'(d[DWorkBase]) + work_flow_offset(d, level);
+      stride = r16(row_bytes);
+    end
+  endfunction
+
+  // The testbench's own reading of the descriptor rules
+  function automatic bit desc_valid(desc_t d);
+    int unsigned     w;
+    int unsigned     h;
+    int unsigned     scale;
+    longint unsigned ends[$];
+    w     = desc_width(d);
+    h     = desc_height(d);
+    scale = 1 << (PYR_LEVELS - 1);
+    if (w > MAX_WIDTH || h > MaxHeight) return 1'b0;
+    if ((w + scale - 1) / scale < MinLevelDim || (h + scale - 1) / scale < MinLevelDim) return 1'b0;
+    if (d[DNewBase][3:0] != 0 || d[DNewStride][3:0] != 0 || d[DNewPyrBase][3:0] != 0) return 1'b0;
+    if (d[DNewStride] < w) return 1'b0;
+    ends.push_back(longint'(d[DNewBase]) + longint'(d[DNewStride]) * h);
+    ends.push_back(longint'(d[DNewPyrBase]) + pyr_offset(d, PYR_LEVELS));
+    if (!desc_pyramid_only(d)) begin
+      for (int unsigned l = 0; l < PYR_LEVELS; l++) begin
+        if (level_iters(d, l) < 1 || level_iters(d, l) > MaxIters) return 1'b0;
+      end
+      if (d[DPrevBase][3:0] != 0 || d[DPrevStride][3:0] != 0 || d[DPrevPyrBase][3:0] != 0 ||
+          d[DFlowBase][3:0] != 0 || d[DFlowStride][3:0] != 0 || d[DWorkBase][3:0] != 0) begin
+        return 1'b0;
+      end
+      if (d[DPrevStride] < w || longint'(d[DFlowStride]) < 4 * longint'(w)) return 1'b0;
+      ends.push_back(longint'(d[DPrevBase]) + longint'(d[DPrevStride]) * h);
+      ends.push_back(longint'(d[DPrevPyrBase]) + pyr_offset(d, PYR_LEVELS));
+      ends.push_back(longint'(d[DFlowBase]) + longint'(d[DFlowStride]) * h);
+      ends.push_back(longint'(d[DWorkBase]) + work_flow_offset(d, PYR_LEVELS));
+    end
+    foreach (ends[i]) if (ends[i] > longint'(AddressTop)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void add_region(string name, int unsigned dirs, int unsigned ids,
+                                     longint unsigned start, longint unsigned stride,
+                                     int unsigned rows, int unsigned row_bytes);
+    u_mem.win_add(name, dirs, ids, 33'(start), 33'(stride), rows, row_bytes);
+  endfunction
+
+  // Every stream of the job may touch only the rows of its own buffer
+  function automatic void set_windows(desc_t d, bit keep);
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    if (!keep) u_mem.win_clear();
+    u_mem.win_on = 1'b1;
+    if (!desc_valid(d)) return;
+
+    new_region(d, 0, start, stride, rows, row_bytes);
+    add_region("new frame", DirRead, desc_pyramid_only(d) ? 'b001 : PYR_LEVELS > 1 ? 'b101 : 'b100, start,
+               stride, rows, row_bytes);
+    for (int unsigned l = 1; l < PYR_LEVELS; l++) begin
+      new_region(d, l, start, stride, rows, row_bytes);
+      add_region($sformatf("new pyramid level %0d", l), desc_pyramid_only(d) ? DirWrite :
+                 DirWrite | DirRead, 'b100, start, stride, rows, row_bytes);
+    end
+    if (desc_pyramid_only(d)) return;
+
+    for (int unsigned l = 0; l < PYR_LEVELS; l++) begin
+      i1_region(d, l, start, stride, rows, row_bytes);
+      add_region($sformatf("I1 level %0d", l), DirRead, 'b001, start, stride, rows, row_bytes);
+      flow_region(d, l, start, stride, rows, row_bytes);
+      add_region($sformatf("flow level %0d", l), DirRead | DirWrite, l == 0 ? 'b001 : 'b011, start,
+                 stride, rows, row_bytes);
+      add_region($sformatf("records level %0d", l), DirRead | DirWrite, 'b010, d[DWorkBase],
+                 r16(8 * level_dim(desc_width(d), l)), level_dim(desc_height(d), l),
+                 8 * level_dim(desc_width(d), l));
+    end
+  endfunction
+
+  // ===========================================================================
+  // Case files
+  // ===========================================================================
+
+  function automatic int hex_nibble(byte c);
+    if (c >= "0" && c <= "9") return int'(c) - 48;
+    if (c >= "a" && c <= "f") return int'(c) - 87;
+    if (c >= "A" && c <= "F") return int'(c) - 55;
+    return -1;
+  endfunction
+
+  function automatic string strip(string s);
+    int n;
+    n = s.len();
+    while (n > 0 && (s[n-1] == "\n" || s[n-1] == "\r" || s[n-1] == " ")) n--;
+    return n == 0 ? "" : s.substr(0, n - 1);
+  endfunction
+
+  function automatic longint unsigned parse_hex(string s, string what);
+    longint unsigned v;
+    int              d;
+    if (s.len() == 0) $fatal(1, "case: empty number in %s", what);
+    v = 0;
+    for (int i = 0; i < s.len(); i++) begin
+      d = hex_nibble(s[i]);
+      if (d < 0) $fatal(1, "case: bad hex digit in '%s' of %s", s, what);
+      v = (v << 4) | longint'(d);
+    end
+    return v;
+  endfunction
+
+  function automatic void expect_put(logic [32:0] addr, logic [7:0] data);
+    if (!expect_word.exists(addr[32:4])) begin
+      expect_word[addr[32:4]] = '0;
+      expect_mask[addr[32:4]] = '0;
+    end
+    expect_word[addr[32:4]][8*addr[3:0]+:8] = data;
+    expect_mask[addr[32:4]][addr[3:0]]      = 1'b1;
+  endfunction
+
+  function automatic logic [7:0] expect_get(logic [32:0] addr);
+    if (!expect_word.exists(addr[32:4]) || !expect_mask[addr[32:4]][addr[3:0]]) begin
+      $fatal(1, "case: no expected byte at 0x%09h", addr);
+    end
+    return expect_word[addr[32:4]][8*addr[3:0]+:8];
+  endfunction
+
+  function automatic string job_suffix(int job);
+    return job == 0 ? "" : $sformatf("_%0d", job);
+  endfunction
+
+  // Lines of "<address> <bytes>"; target 0 is the memory, 1 the expectation
+  function automatic longint unsigned load_hex(string path, int target, bit required);
+    int              fd;
+    int              space;
+    string           line;
+    string           data;
+    longint unsigned addr;
+    longint unsigned count;
+    int              hi;
+    int              lo;
+    count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      if (required) $fatal(1, "case: cannot open %s", path);
+      return 0;
+    end
+    while ($fgets(line, fd) != 0) begin
+      line = strip(line);
+      if (line.len() == 0 || line[0] == "#") continue;
+      space = -1;
+      for (int i = 0; i < line.len(); i++) begin
+        if (line[i] == " ") begin
+          space = i;
+          break;
+        end
+      end
+      if (space <= 0 || space == line.len() - 1) $fatal(1, "case: unparsed line '%s' in %s", line, path);
+      addr = parse_hex(line.substr(0, space - 1), path);
+      data = line.substr(space + 1, line.len() - 1);
+      if (data.len() % 2 != 0) $fatal(1, "case: odd data length at 0x%0h in %s", addr, path);
+      for (int i = 0; i < data.len() / 2; i++) begin
+        hi = hex_nibble(data[2*i]);
+        lo = hex_nibble(data[2*i+1]);
+        if (hi < 0 || lo < 0) $fatal(1, "case: bad data at 0x%0h in %s", addr, path);
+        if (target == 0) u_mem.put_byte(33'(addr + i), 8'(hi * 16 + lo));
+        else expect_put(33'(addr + i), 8'(hi * 16 + lo));
+        count++;
+      end
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  function automatic void load_params();
+    int    fd;
+    string line;
+    string key;
+    string value;
+    fd = $fopen({case_dir, "/params.txt"}, "r");
+    if (fd == 0) $fatal(1, "case: cannot open %s/params.txt", case_dir);
+    params.delete();
+    while ($fgets(line, fd) != 0) begin
+      line = strip(line);
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %s", key, value) != 2) $fatal(1, "case: unparsed line '%s' in params.txt", line);
+      params[key] = value;
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic int param_int(string key);
+    if (!params.exists(key)) $fatal(1, "case: params.txt has no '%s'", key);
+    return params[key].atoi();
+  endfunction
+
+  function automatic desc_t load_desc(string path);
+    int          fd;
+    string       line;
+    string       offset_text;
+    string       value_text;
+    int unsigned offset;
+    desc_t       d;
+    bit          seen[NumStaging];
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "case: cannot open %s", path);
+    foreach (d[i]) begin
+      d[i]    = '0;
+      seen[i] = 1'b0;
+    end
+    while ($fgets(line, fd) != 0) begin
+      line = strip(line);
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%s %s", offset_text, value_text) != 2) begin
+        $fatal(1, "case: unparsed line '%s' in %s", line, path);
+      end
+      offset = int'(parse_hex(offset_text, path));
+      if (offset < RegStaging || offset > RegStaging + 4 * (NumStaging - 1) || offset % 4 != 0) begin
+        $fatal(1, "case: offset 0x%0h outside the staging registers in %s", offset, path);
+      end
+      d[(offset-RegStaging)/4]    = 32'(parse_hex(value_text, path));
+      seen[(offset-RegStaging)/4] = 1'b1;
+    end
+    $fclose(fd);
+    foreach (seen[i]) if (!seen[i]) $fatal(1, "case: %s lacks staging register %0d", path, i);
+    return d;
+  endfunction
+
+  // Memory preload and the first job's files
+  task automatic load_case();
+    longint unsigned preload;
+    if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "case: +case_dir is needed by this test");
+    load_params();
+    if (param_int("pyr_levels") != int'(PYR_LEVELS)) begin
+      $fatal(1, "case: generated for PYR_LEVELS %0d, the build has %0d", param_int("pyr_levels"),
+             PYR_LEVELS);
+    end
+    case_jobs = params.exists("jobs") ? param_int("jobs") : 1;
+    preload = load_hex({case_dir, "/mem.hex"}, 0, 1'b1);
+    $display("case: %s, %0d preload bytes, %0d jobs", case_dir, preload, case_jobs);
+    load_job(0);
+  endtask
+
+  task automatic load_job(int job);
+    string key;
+    desc          = load_desc({case_dir, "/desc", job_suffix(job), ".txt"});
+    key           = job == 0 ? "expect_result" : $sformatf("expect_result_%0d", job);
+    expect_result = param_int(key);
+    pyramid_only  = desc_pyramid_only(desc);
+    expect_word.delete();
+    expect_mask.delete();
+    expect_flow_bytes = load_hex({case_dir, "/expect_flow", job_suffix(job), ".hex"}, 1, 1'b1);
+    expect_pyr_bytes  = load_hex({case_dir, "/expect_pyr", job_suffix(job), ".hex"}, 1,
+                                 PYR_LEVELS > 1);
+    if (desc_valid(desc) != (expect_result != ResInvalid)) begin
+      $fatal(1, "case: job %0d is %s by the testbench's rules but the model expects result %0d", job,
+             desc_valid(desc) ? "valid" : "invalid", expect_result);
+    end
+    if (expect_result == ResDone) begin
+      if (!pyramid_only && expect_flow_bytes != 4 * longint'(desc_width(desc)) * desc_height(desc)) begin
+        $fatal(1, "case: expect_flow of job %0d holds %0d bytes, the frame needs %0d", job,
+               expect_flow_bytes, 4 * desc_width(desc) * desc_height(desc));
+      end
+      if (PYR_LEVELS > 1 && expect_pyr_bytes != pyr_bytes_listed(desc)) begin
+        $fatal(1, "case: expect_pyr of job %0d holds %0d bytes, the pyramid needs %0d", job,
+               expect_pyr_bytes, pyr_bytes_listed(desc));
+      end
+    end
+  endtask
+
+  function automatic longint unsigned pyr_bytes_listed(desc_t d);
+    longint unsigned n;
+    n = 0;
+    for (int unsigned l = 1; l < PYR_LEVELS; l++) begin
+      n += longint'(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+    end
+    return n;
+  endfunction
+
+  // ===========================================================================
+  // Register access
+  // ===========================================================================
+
+  task automatic clocks(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data, int expect_err = ExpectOkay);
+    u_apb.apb_write(addr, data, 4'hf, expect_err);
+  endtask
+
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input int expect_err = ExpectOkay);
+    u_apb.apb_read(addr, data, expect_err);
+  endtask
+
+  task automatic reg_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if ((data & mask) !== (value & mask)) begin
+      $fatal(1, "%s: register 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data,
+             value, mask);
+    end
+  endtask
+
+  task automatic read_status(output logic busy, output logic hold, output int queued, output int records);
+    logic [31:0] data;
+    reg_read(RegStatus, data);
+    busy    = data[0];
+    hold    = data[1];
+    queued  = data[4:2];
+    records = data[7:5];
+  endtask
+
+  task automatic expect_status(logic busy, logic hold, int queued, int records, string what);
+    reg_expect(RegStatus, {24'h0, 3'(records), 3'(queued), hold, busy}, 32'hff, what);
+  endtask
+
+  task automatic write_desc(desc_t d);
+    for (int i = 0; i < NumStaging; i++) reg_write(RegStaging + 12'(4 * i), d[i]);
+  endtask
+
+  task automatic push(int expect_err = ExpectOkay);
+    reg_write(RegCtrl, CtrlPush, expect_err);
+    push_cycle = u_mem.cycle;
+  endtask
+
+  task automatic wait_record();
+    logic [31:0] data;
+    forever begin
+      reg_read(RegCplInfo, data);
+      if (data[31]) break;
+      clocks(14);
+    end
+  endtask
+
+  task automatic pop_record();
+    reg_read(RegCplInfo, cpl_info);
+    reg_read(RegCplAddr, cpl_addr);
+    reg_read(RegCplCycles, cpl_cycles);
+    if (!cpl_info[31]) $fatal(1, "completion: no record to pop");
+    reg_write(RegCplPop, 32'h0);
+  endtask
+
+  task automatic expect_record(logic [15:0] tag, int result, logic [31:0] addr, string what);
+    pop_record();
+    $display("%s: record tag 0x%04h result %0d address 0x%08h cycles %0d", what, cpl_info[15:0],
+             cpl_info[18:16], cpl_addr, cpl_cycles);
+    if (cpl_info[15:0] !== tag || int'(cpl_info[18:16]) != result || cpl_addr !== addr) begin
+      $fatal(1, "%s: record tag 0x%04h result %0d address 0x%08h, expected tag 0x%04h result %0d address 0x%08h",
+             what, cpl_info[15:0], cpl_info[18:16], cpl_addr, tag, result, addr);
+    end
+  endtask
+
+  task automatic reset_dut(int cycles = 8);
+    rst_n <= 1'b0;
+    clocks(cycles);
+    rst_n <= 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Memory checks
+  // ===========================================================================
+
+  task automatic compare_expected(string what);
+    longint unsigned     errors;
+    longint unsigned     total;
+    logic [AxiDataW-1:0] got;
+    logic [32:0]         addr;
+    longint unsigned     offset;
+    errors = 0;
+    total  = 0;
+    foreach (expect_word[word]) begin
+      got = u_mem.get_word({word, 4'h0});
+      for (int k = 0; k < AxiStrbW; k++) begin
+        if (!expect_mask[word][k]) continue;
+        total++;
+        if (got[8*k+:8] === expect_word[word][8*k+:8]) continue;
+        errors++;
+        if (errors > 12) continue;
+        addr   = {word, 4'(k)};
+        offset = longint'(addr) - longint'(desc[DFlowBase]);
+        if (addr >= 33'(desc[DFlowBase]) && offset < longint'(desc[DFlowStride]) * desc_height(desc)) begin
+          $display("%s: flow byte 0x%09h (x %0d, y %0d, byte %0d) is 0x%02h, expected 0x%02h", what, addr,
+                   (offset % desc[DFlowStride]) / 4, offset / desc[DFlowStride], offset % 4, got[8*k+:8],
+                   expect_word[word][8*k+:8]);
+        end else begin
+          $display("%s: byte 0x%09h is 0x%02h, expected 0x%02h", what, addr, got[8*k+:8],
+                   expect_word[word][8*k+:8]);
+        end
+      end
+    end
+    if (total == 0) $fatal(1, "%s: nothing to compare", what);
+    if (errors != 0) $fatal(1, "%s: %0d of %0d expected bytes differ", what, errors, total);
+    $display("%s: %0d expected bytes match", what, total);
+  endtask
+
+  // Invert the expected bytes so a job that writes nothing cannot pass
+  task automatic poison_expected();
+    foreach (expect_word[word]) begin
+      for (int k = 0; k < AxiStrbW; k++) begin
+        if (expect_mask[word][k]) u_mem.put_byte({word, 4'(k)}, ~expect_word[word][8*k+:8]);
+      end
+    end
+  endtask
+
+  task automatic expect_idle_bus(string what);
+    if (u_mem.outstanding_reads() != 0 || u_mem.outstanding_writes() != 0 || u_mem.pending_wbeats() != 0) begin
+      $fatal(1, "%s: %0d reads, %0d writes and %0d W beats outstanding after the completion record", what,
+             u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats());
+    end
+    if (arvalid || awvalid || wvalid) $fatal(1, "%s: a VALID is high after the completion record", what);
+  endtask
+
+  // ===========================================================================
+  // Job runs
+  // ===========================================================================
+
+  longint unsigned stat_rd_beats;
+  longint unsigned stat_wr_beats;
+  longint unsigned stat_handshakes;
+  longint unsigned stat_valid_cycles;
+
+  task automatic stats_mark();
+    stat_rd_beats     = u_mem.rd_beats;
+    stat_wr_beats     = u_mem.wr_beats;
+    stat_handshakes   = u_mem.handshakes;
+    stat_valid_cycles = u_mem.valid_cycles;
+  endtask
+
+  function automatic longint unsigned stats_bytes();
+    return (u_mem.rd_beats - stat_rd_beats + u_mem.wr_beats - stat_wr_beats) * BeatBytes;
+  endfunction
+
+  // Push the current job and check its record, bus and memory
+  task automatic run_job(string what, bit check_memory = 1'b1);
+    longint unsigned observed;
+    set_windows(desc, 1'b0);
+    stats_mark();
+    write_desc(desc);
+    push();
+    wait_record();
+    observed = u_mem.cycle;
+    expect_idle_bus(what);
+    expect_record(desc[DTag][15:0], expect_result, 32'h0, what);
+    if (longint'(cpl_cycles) > observed - push_cycle + 1) begin
+      $fatal(1, "%s: CPL_CYCLES %0d exceeds the %0d cycles from the push to the record", what, cpl_cycles,
+             observed - push_cycle + 1);
+    end
+    if (expect_result == ResInvalid) begin
+      if (u_mem.handshakes != stat_handshakes || u_mem.valid_cycles != stat_valid_cycles) begin
+        $fatal(1, "%s: the invalid job made %0d bus handshakes", what, u_mem.handshakes - stat_handshakes);
+      end
+      reg_expect(RegIrqStatus, 32'h2, 32'h7, what);
+      expect_status(1'b0, 1'b1, 0, 0, what);
+      push(ExpectError);
+      reg_expect(RegSticky, 32'h2, 32'h3, what);
+      reg_write(RegSticky, 32'h3);
+      reg_write(RegCtrl, CtrlClear);
+      expect_status(1'b0, 1'b0, 0, 0, what);
+    end else begin
+      reg_expect(RegIrqStatus, 32'h1, 32'h7, what);
+      expect_status(1'b0, 1'b0, 0, 0, what);
+    end
+    reg_write(RegIrqStatus, 32'h7);
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, what);
+    if (check_memory && expect_result == ResDone) compare_expected(what);
+  endtask
+
+  // ===========================================================================
+  // Bus configuration from plusargs
+  // ===========================================================================
+
+  function automatic int unsigned name_hash(string name);
+    logic [31:0] h;
+    h = 32'h811c_9dc5;
+    for (int i = 0; i < name.len(); i++) h = (h ^ 32'(name[i])) * 32'h0100_0193;
+    return h;
+  endfunction
+
+  task automatic configure_bus();
+    string       seed_name;
+    int unsigned value;
+    if ($value$plusargs("seed_name=%s", seed_name)) u_mem.seed = name_hash(seed_name);
+    if ($value$plusargs("rd_latency=%d", value)) u_mem.rd_latency = value;
+    if ($value$plusargs("wr_latency=%d", value)) u_mem.wr_latency = value;
+    if ($value$plusargs("ready_pct=%d", value)) begin
+      u_mem.awready_pct = value;
+      u_mem.wready_pct  = value;
+      u_mem.arready_pct = value;
+      u_mem.rvalid_pct  = value;
+      u_mem.bvalid_pct  = value;
+    end
+    if ($test$plusargs("reorder")) u_mem.reorder = 1'b1;
+    if ($test$plusargs("axi_trace")) u_mem.trace = 1'b1;
+    if ($test$plusargs("interleave")) u_mem.interleave = 1'b1;
+    if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
+    if ($value$plusargs("quiet_slack=%d", value)) u_mem.quiet_slack = value;
+
+    // one idle cycle between APB transfers unless a test asks for none
+    u_apb.idle_cycles = 1;
+    if ($value$plusargs("apb_idle=%d", value)) u_apb.idle_cycles = value;
+  endtask
+
+  // ===========================================================================
+  // Tests: jobs from the model
+  // ===========================================================================
+
+  task automatic test_case_job();
+    int          repeats;
+    longint unsigned bytes;
+    string       name;
+    int unsigned target;
+    load_case();
+    if (!$value$plusargs("repeat=%d", repeats)) repeats = 1;
+    if (repeats < 1) $fatal(1, "test: +repeat must be at least 1");
+
+    // unused levels carry out-of-range counts that must be ignored
+    if ($test$plusargs("unused_iters_garbage")) begin
+      for (int unsigned l = PYR_LEVELS; l < MaxLevels; l++) begin
+        desc[DIters] = (desc[DIters] & ~(32'hff << (8 * l))) | (32'(l == 3 ? 8'h7f : 8'h00) << (8 * l));
+      end
+    end
+    if ($test$plusargs("require_saturation")) expect_flow_property(1'b1);
+    if ($test$plusargs("require_outside")) expect_flow_property(1'b0);
+
+    for (int r = 0; r < repeats; r++) begin
+      if (r > 0) poison_expected();
+      run_job($sformatf("job run %0d", r));
+      bytes = stats_bytes();
+      $display("job run %0d: %0d cycles, %0d bus bytes, %0d.%02d bytes per level-0 pixel", r, cpl_cycles,
+               bytes, bytes / (desc_width(desc) * desc_height(desc)),
+               (bytes * 100 / (desc_width(desc) * desc_height(desc))) % 100);
+    end
+
+    if ($value$plusargs("figure_cycles=%s", name)) begin
+      if (!$value$plusargs("target_cycles=%d", target)) $fatal(1, "figure: +target_cycles is missing");
+      figure(name, cpl_cycles, target, 1);
+    end
+    if ($value$plusargs("figure_bytes=%s", name)) begin
+      if (!$value$plusargs("target_bytes=%d", target)) $fatal(1, "figure: +target_bytes is missing");
+      figure(name, real'(bytes) / real'(desc_width(desc) * desc_height(desc)), target, 0);
+    end
+    if ($value$plusargs("report_cycles=%s", name)) begin
+      $display("figure: %s %0d target none REPORTED", name, cpl_cycles);
+    end
+  endtask
+
+  // Every figure is an upper bound
+  task automatic figure(string name, real value, real target, bit whole);
+    bit pass;
+    pass = value <= target;
+    if (whole) $display("figure: %s %0d target %0d %s", name, longint'(value), longint'(target), pass ? "PASS" : "FAIL");
+    else $display("figure: %s %0.2f target %0.2f %s", name, value, target, pass ? "PASS" : "FAIL");
+    if (!pass) $fatal(1, "figure %s misses its target", name);
+  endtask
+
+  // Check that the expected flow really exercises what the test claims
+  function automatic void expect_flow_property(bit saturation);
+    logic [15:0]     u;
+    logic [15:0]     v;
+    longint unsigned offset;
+    longint          x;
+    longint          y;
+    longint          px;
+    longint          py;
+    int              hits;
+    string           what;
+    hits = 0;
+    what = saturation ? "saturated" : "pointing outside the frame";
+    for (longint unsigned row = 0; row < desc_height(desc); row++) begin
+      for (longint unsigned col = 0; col < desc_width(desc); col++) begin
+        offset = longint'(desc[DFlowBase]) + row * desc[DFlowStride] + 4 * col;
+        u = {expect_get(33'(offset + 1)), expect_get(33'(offset))};
+        v = {expect_get(33'(offset + 3)), expect_get(33'(offset + 2))};
+        if (saturation) begin
+          if (u == 16'h7fff || u == 16'h8000 || v == 16'h7fff || v == 16'h8000) hits++;
+        end else begin
+          x  = longint'(col) * 128 + longint'($signed(u));
+          y  = longint'(row) * 128 + longint'($signed(v));
+          px = (longint'(desc_width(desc)) - 1) * 128;
+          py = (longint'(desc_height(desc)) - 1) * 128;
+          if (x < 0 || y < 0 || x > px || y > py) hits++;
+        end
+      end
+    end
+    if (hits == 0) $fatal(1, "case: no flow word is %s, so the test does not exercise it", what);
+    $display("case: %0d flow words %s", hits, what);
+  endfunction
+
+  task automatic test_sequence();
+    load_case();
+    for (int job = 0; job < case_jobs; job++) begin
+      if (job > 0) load_job(job);
+      run_job($sformatf("sequence job %0d (%s)", job, desc_pyramid_only(desc) ? "pyramid" : "flow"));
+    end
+  endtask
+
+  // ===========================================================================
+  // Tests: failures
+  // ===========================================================================
+
+  function automatic int unsigned bursts_per_row(longint unsigned row_bytes);
+    return int'((r16(row_bytes) + MaxBurst * BeatBytes - 1) / (MaxBurst * BeatBytes));
+  endfunction
+
+  // Rerun the loaded job after a failure and check its output
+  task automatic rerun_after_failure(string what);
+    u_mem.inj_r_on = 1'b0;
+    u_mem.inj_b_on = 1'b0;
+    u_mem.inj_r_arm++;
+    u_mem.inj_b_arm++;
+    u_mem.quiet_from_ext = 0;
+    clocks(2);
+    poison_expected();
+    run_job({what, " rerun"});
+  endtask
+
+  // Failed job: the record, the hold, a refused push and the clear
+  task automatic check_failure(string what, int result, logic [31:0] addr, bit hold_cleared = 1'b0);
+    logic busy;
+    logic hold;
+    int   queued;
+    int   records;
+    wait_record();
+    expect_idle_bus(what);
+    expect_record(desc[DTag][15:0], result, addr, what);
+    reg_expect(RegIrqStatus, result == ResAborted ? 32'h4 : 32'h2, 32'h7, what);
+    reg_write(RegIrqStatus, 32'h7);
+    read_status(busy, hold, queued, records);
+    if (busy || queued != 0 || records != 0 || hold == hold_cleared) begin
+      $fatal(1, "%s: STATUS busy %0b hold %0b queued %0d records %0d after the failed job", what, busy, hold,
+             queued, records);
+    end
+    if (!hold_cleared) begin
+      push(ExpectError);
+      reg_expect(RegSticky, 32'h2, 32'h3, what);
+      reg_write(RegSticky, 32'h2);
+      reg_expect(RegSticky, 32'h0, 32'h3, what);
+      expect_status(1'b0, 1'b1, 0, 0, what);
+      reg_write(RegCtrl, CtrlClear);
+      expect_status(1'b0, 1'b0, 0, 0, what);
+    end
+  endtask
+
+  // Bus error on R or B at one pass kind, then a clean rerun
+  task automatic test_bus_error();
+    string           channel;
+    string           response;
+    string           stage;
+    int unsigned     level;
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    int unsigned     nth;
+    logic [1:0]      resp;
+    load_case();
+    if (!$value$plusargs("err_channel=%s", channel)) $fatal(1, "test: +err_channel=r|b is missing");
+    if (!$value$plusargs("err_resp=%s", response)) $fatal(1, "test: +err_resp=slverr|decerr is missing");
+    if (!$value$plusargs("err_stage=%s", stage)) $fatal(1, "test: +err_stage=pyr|l<N> is missing");
+    resp = response == "decerr" ? 2'b11 : 2'b10;
+
+    // I1 reads or flow writes of a level, new frame reads or level 1 writes
+    // of the pyramid pass; the nth burst lies about half way down the region
+    if (stage == "pyr") begin
+      if (PYR_LEVELS < 2) $fatal(1, "test: the build has no pyramid pass");
+      new_region(desc, channel == "r" ? 0 : 1, start, stride, rows, row_bytes);
+    end else begin
+      level = stage.substr(1, stage.len() - 1).atoi();
+      if (level >= PYR_LEVELS) $fatal(1, "test: level %0d is not in the build", level);
+      if (channel == "r") i1_region(desc, level, start, stride, rows, row_bytes);
+      else flow_region(desc, level, start, stride, rows, row_bytes);
+    end
+    nth = (rows / 2) * bursts_per_row(row_bytes) + 1;
+    $display("bus error: %s on %s at the burst %0d into 0x%09h..0x%09h", response, channel, nth, start,
+             start + stride * rows);
+
+    if (channel == "r") begin
+      u_mem.inj_r_resp = resp;
+      u_mem.inj_r_lo   = 33'(start);
+      u_mem.inj_r_hi   = 33'(start + stride * rows);
+      u_mem.inj_r_nth  = nth;
+      u_mem.inj_r_ids  = 'b001;
+      u_mem.inj_r_on   = 1'b1;
+      u_mem.inj_r_arm++;
+    end else begin
+      u_mem.inj_b_resp = resp;
+      u_mem.inj_b_lo   = 33'(start);
+      u_mem.inj_b_hi   = 33'(start + stride * rows);
+      u_mem.inj_b_nth  = nth;
+      u_mem.inj_b_on   = 1'b1;
+      u_mem.inj_b_arm++;
+    end
+    clocks(2);
+
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    wait_record();
+    if (channel == "r" ? !u_mem.inj_r_fired : !u_mem.inj_b_fired) begin
+      $fatal(1, "bus error: the job ended before the chosen burst was issued");
+    end
+    check_failure("bus error", ResBusError, channel == "r" ? u_mem.inj_r_addr[31:0] : u_mem.inj_b_addr[31:0]);
+    rerun_after_failure("bus error");
+  endtask
+
+  // Wait for a write burst half way down a level's flow, then abort
+  task automatic abort_mid_level(string stage, logic [31:0] ctrl, int expect_err);
+    int unsigned     level;
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    longint unsigned abort_cycle;
+    if (stage == "pyr") begin
+      if (PYR_LEVELS < 2) $fatal(1, "test: the build has no pyramid pass");
+      new_region(desc, 1, start, stride, rows, row_bytes);
+    end else begin
+      level = stage.substr(1, stage.len() - 1).atoi();
+      if (level >= PYR_LEVELS) $fatal(1, "test: level %0d is not in the build", level);
+      flow_region(desc, level, start, stride, rows, row_bytes);
+    end
+    u_mem.inj_b_resp = 2'b00;
+    u_mem.inj_b_lo   = 33'(start);
+    u_mem.inj_b_hi   = 33'(start + stride * rows);
+    u_mem.inj_b_nth  = (rows / 2) * bursts_per_row(row_bytes) + 1;
+    u_mem.inj_b_on   = 1'b1;
+    u_mem.inj_b_arm++;
+    clocks(2);
+
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    while (!u_mem.inj_b_fired) @(posedge clk);
+    reg_write(RegCtrl, ctrl, expect_err);
+    abort_cycle          = u_mem.cycle;
+    u_mem.quiet_from_ext = abort_cycle + u_mem.quiet_slack;
+    $display("abort: accepted at cycle %0d, %0d cycles after the push", abort_cycle, abort_cycle - push_cycle);
+  endtask
+
+  task automatic test_abort();
+    string           stage;
+    string           variant;
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    load_case();
+    if (!$value$plusargs("abort_stage=%s", stage)) stage = "l0";
+    if (!$value$plusargs("variant=%s", variant)) variant = "plain";
+
+    if (variant == "push_in_latch") begin
+      // abort and push in one write: the push meets the failure latch
+      abort_mid_level(stage, CtrlAbort | CtrlPush, ExpectError);
+      reg_expect(RegSticky, 32'h2, 32'h3, "push in the latch cycle");
+      check_failure("abort", ResAborted, 32'h0);
+    end else begin
+      abort_mid_level(stage, CtrlAbort, ExpectOkay);
+      read_status(busy, hold, queued, records);
+      if (variant != "plain" && (!busy || !hold)) begin
+        $fatal(1, "abort: STATUS busy %0b hold %0b right after the abort, the drain cannot be tested", busy, hold);
+      end
+      if (variant == "push_in_drain") begin
+        push(ExpectError);
+        reg_expect(RegSticky, 32'h2, 32'h3, "push in drain");
+        reg_write(RegSticky, 32'h2);
+        read_status(busy, hold, queued, records);
+        if (!busy) $fatal(1, "abort: the drain ended before the push could be checked");
+        if (queued != 0) $fatal(1, "abort: the refused push left %0d queued descriptors", queued);
+        check_failure("abort", ResAborted, 32'h0);
+      end else if (variant == "clear_in_drain") begin
+        reg_write(RegCtrl, CtrlClear);
+        read_status(busy, hold, queued, records);
+        if (!busy) $fatal(1, "abort: the drain ended before the clear could be checked");
+        if (!hold) $fatal(1, "abort: a clear during the drain ended the hold before the record");
+        check_failure("abort", ResAborted, 32'h0, 1'b1);
+      end else begin
+        check_failure("abort", ResAborted, 32'h0);
+      end
+    end
+    rerun_after_failure("abort");
+  endtask
+
+  task automatic test_abort_idle();
+    load_case();
+    reg_write(RegCtrl, CtrlAbort);
+    clocks(4);
+    expect_status(1'b0, 1'b0, 0, 0, "abort while idle");
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, "abort while idle");
+    reg_expect(RegCplInfo, 32'h0, 32'hffff_ffff, "abort while idle");
+    if (u_mem.handshakes != 0) $fatal(1, "abort while idle: bus traffic without a job");
+    run_job("job after the idle abort");
+  endtask
+
+  // ===========================================================================
+  // Tests: queue, completion FIFO and interrupts
+  // ===========================================================================
+
+  function automatic desc_t with_tag(desc_t d, int unsigned tag);
+    desc_t t;
+    t        = d;
+    t[DTag]  = (d[DTag] & 32'hffff_0000) | (tag & 32'hffff);
+    return t;
+  endfunction
+
+  // Six pushes: one job active, four queued, the sixth refused
+  task automatic test_queue_full();
+    logic busy;
+    logic hold;
+    int   queued;
+    int   records;
+    load_case();
+    set_windows(desc, 1'b0);
+    for (int k = 0; k < 5; k++) begin
+      write_desc(with_tag(desc, 16'h100 + k));
+      push();
+    end
+    read_status(busy, hold, queued, records);
+    if (!busy || queued != 4 || records != 0) begin
+      $fatal(1, "queue full: STATUS busy %0b queued %0d records %0d after five pushes (first job too short?)",
+             busy, queued, records);
+    end
+    write_desc(with_tag(desc, 16'h1ff));
+    push(ExpectError);
+    reg_expect(RegSticky, 32'h1, 32'h3, "queue full");
+    read_status(busy, hold, queued, records);
+    if (queued != 4 || hold) $fatal(1, "queue full: STATUS queued %0d hold %0b after the refused push", queued, hold);
+    reg_write(RegSticky, 32'h1);
+    reg_expect(RegSticky, 32'h0, 32'h3, "queue full");
+
+    // five records fill the FIFO
+    do begin
+      clocks(64);
+      read_status(busy, hold, queued, records);
+    end while (busy || queued != 0);
+    expect_status(1'b0, 1'b0, 0, 5, "queue full");
+    for (int k = 0; k < 5; k++) expect_record(16'h100 + k, ResDone, 32'h0, $sformatf("queue full job %0d", k));
+    expect_status(1'b0, 1'b0, 0, 0, "queue full");
+    reg_write(RegCplPop, 32'h0);
+    reg_expect(RegCplInfo, 32'h0, 32'hffff_ffff, "pop of an empty FIFO");
+    reg_expect(RegCplAddr, 32'h0, 32'hffff_ffff, "pop of an empty FIFO");
+    reg_expect(RegCplCycles, 32'h0, 32'hffff_ffff, "pop of an empty FIFO");
+    compare_expected("queue full");
+  endtask
+
+  // Five unpopped records hold the sixth job in the queue
+  task automatic test_cpl_fifo_full();
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    longint unsigned handshakes;
+    load_case();
+    set_windows(desc, 1'b0);
+    for (int k = 0; k < 5; k++) begin
+      write_desc(with_tag(desc, 16'h200 + k));
+      push();
+      wait_record_count(k + 1);
+    end
+    write_desc(with_tag(desc, 16'h205));
+    push();
+    handshakes = u_mem.handshakes;
+    clocks(2000);
+    expect_status(1'b0, 1'b0, 1, 5, "completion FIFO full");
+    if (u_mem.handshakes != handshakes) $fatal(1, "completion FIFO full: a job started with five records");
+
+    reg_write(RegCplPop, 32'h0);
+    wait_record_count(5);
+    for (int k = 1; k < 6; k++) expect_record(16'h200 + k, ResDone, 32'h0, $sformatf("fifo job %0d", k));
+    expect_status(1'b0, 1'b0, 0, 0, "completion FIFO full");
+    compare_expected("completion FIFO full");
+  endtask
+
+  task automatic wait_record_count(int count);
+    logic busy;
+    logic hold;
+    int   queued;
+    int   records;
+    do begin
+      clocks(32);
+      read_status(busy, hold, queued, records);
+    end while (records < count || busy);
+  endtask
+
+  task automatic expect_irq(logic level, string what);
+    clocks(2);
+    if (irq !== level) $fatal(1, "interrupt: irq_o is %0b, expected %0b (%s)", irq, level, what);
+  endtask
+
+  task automatic test_interrupts();
+    desc_t bad;
+    load_case();
+    reg_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, "IRQ_ENABLE after reset");
+
+    // done, masked
+    run_job_keep_irq("done, masked");
+    reg_expect(RegIrqStatus, 32'h1, 32'h7, "done");
+    expect_irq(1'b0, "done cause with the enable clear");
+    reg_write(RegIrqEnable, 32'h6);
+    reg_expect(RegIrqEnable, 32'h6, 32'h7, "IRQ_ENABLE readback");
+    expect_irq(1'b0, "done cause masked");
+    u_apb.apb_write(RegIrqEnable, 32'h1, 4'h0, ExpectOkay);
+    reg_expect(RegIrqEnable, 32'h6, 32'h7, "IRQ_ENABLE with no strobes");
+    reg_write(RegIrqEnable, 32'h1);
+    expect_irq(1'b1, "done cause enabled");
+
+    // W1C
+    reg_write(RegIrqStatus, 32'h6);
+    expect_irq(1'b1, "clearing other causes");
+    reg_write(RegIrqStatus, 32'h1);
+    expect_irq(1'b0, "done cause cleared");
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, "done cleared");
+
+    // error cause from an invalid descriptor
+    bad = desc;
+    bad[DFlowBase] = bad[DFlowBase] | 32'h8;
+    reg_write(RegIrqEnable, 32'h2);
+    write_desc(bad);
+    push();
+    wait_record();
+    expect_irq(1'b1, "error cause");
+    reg_expect(RegIrqStatus, 32'h2, 32'h7, "error cause");
+    pop_record();
+    if (int'(cpl_info[18:16]) != ResInvalid) $fatal(1, "interrupt: the broken descriptor ended %0d", cpl_info[18:16]);
+    reg_write(RegCtrl, CtrlClear);
+    reg_write(RegIrqStatus, 32'h2);
+    expect_irq(1'b0, "error cause cleared");
+
+    // abort cause
+    reg_write(RegIrqEnable, 32'h4);
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    clocks(200);
+    reg_write(RegCtrl, CtrlAbort);
+    wait_record();
+    expect_irq(1'b1, "abort cause");
+    reg_expect(RegIrqStatus, 32'h4, 32'h7, "abort cause");
+    pop_record();
+    if (int'(cpl_info[18:16]) != ResAborted) $fatal(1, "interrupt: the aborted job ended %0d", cpl_info[18:16]);
+    reg_write(RegIrqEnable, 32'h0);
+    expect_irq(1'b0, "abort cause masked");
+    reg_write(RegIrqStatus, 32'h4);
+    reg_write(RegCtrl, CtrlClear);
+    expect_status(1'b0, 1'b0, 0, 0, "interrupts");
+  endtask
+
+  task automatic run_job_keep_irq(string what);
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    wait_record();
+    expect_record(desc[DTag][15:0], ResDone, 32'h0, what);
+  endtask
+
+  // Staging writes during a job touch only later pushes
+  task automatic test_staging_during_job();
+    desc_t           second;
+    desc_t           first;
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    longint unsigned move;
+    load_case();
+    first = desc;
+    second = with_tag(desc, 16'h0abc);
+    move = r16(longint'(desc[DFlowStride]) * desc_height(desc)) + 32'h1_0000;
+    second[DFlowBase] = 32'(longint'(desc[DFlowBase]) + move);
+    if (!desc_valid(second)) $fatal(1, "test: the moved flow buffer does not fit below 2^32");
+
+    set_windows(first, 1'b0);
+    set_windows(second, 1'b1);
+    write_desc(first);
+    push();
+    write_desc(second);
+    read_status(busy, hold, queued, records);
+    if (!busy) $fatal(1, "staging: the job ended before the staging writes");
+    wait_record();
+    expect_record(first[DTag][15:0], ResDone, 32'h0, "first job");
+    compare_expected("first job");
+    for (longint unsigned row = 0; row < desc_height(desc); row++) begin
+      for (longint unsigned col = 0; col < 4 * desc_width(desc); col++) begin
+        if (u_mem.word_exists(33'(longint'(second[DFlowBase]) + row * second[DFlowStride] + col))) begin
+          $fatal(1, "staging: the first job wrote into the second job's flow buffer");
+        end
+      end
+    end
+
+    // same flow at the moved buffer
+    push();
+    wait_record();
+    expect_record(second[DTag][15:0], ResDone, 32'h0, "second job");
+    relocate_expected_flow(first, second);
+    compare_expected("second job");
+  endtask
+
+  // Only the flow moves, so the pyramid expectation is dropped
+  function automatic void relocate_expected_flow(desc_t from, desc_t to);
+    logic [7:0]      moved[bit [32:0]];
+    logic [32:0]     addr;
+    longint unsigned offset;
+    foreach (expect_word[word]) begin
+      for (int k = 0; k < AxiStrbW; k++) begin
+        if (!expect_mask[word][k]) continue;
+        addr   = {word, 4'(k)};
+        offset = longint'(addr) - longint'(from[DFlowBase]);
+        if (addr >= 33'(from[DFlowBase]) && offset < longint'(from[DFlowStride]) * desc_height(from)) begin
+          moved[33'(longint'(to[DFlowBase]) + offset)] = expect_word[word][8*k+:8];
+        end
+      end
+    end
+    expect_word.delete();
+    expect_mask.delete();
+    foreach (moved[a]) expect_put(a, moved[a]);
+    desc = to;
+  endfunction
+
+  // Done, invalid and a dropped push in one queue
+  task automatic test_back_to_back();
+    desc_t bad;
+    desc_t late;
+    load_case();
+    bad = with_tag(desc, 16'h0bad);
+    foreach (BaseFields[i]) bad[BaseFields[i]] = bad[BaseFields[i]] ^ 32'h4000_0000;
+    bad[DFlowBase] = bad[DFlowBase] + 32'h8;
+    late           = with_tag(desc, 16'h0a7e);
+
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    write_desc(bad);
+    push();
+    write_desc(late);
+    push();
+    wait_record_count(2);
+    clocks(4000);
+    expect_status(1'b0, 1'b1, 0, 2, "done then invalid");
+    expect_record(desc[DTag][15:0], ResDone, 32'h0, "done job");
+    expect_record(16'h0bad, ResInvalid, 32'h0, "invalid job");
+    reg_write(RegIrqStatus, 32'h7);
+    compare_expected("done job");
+
+    // invalid first, then the queued valid job is dropped
+    reg_write(RegCtrl, CtrlClear);
+    write_desc(bad);
+    push();
+    write_desc(late);
+    push(ExpectAny);
+    wait_record_count(1);
+    clocks(4000);
+    expect_status(1'b0, 1'b1, 0, 1, "invalid then done");
+    expect_record(16'h0bad, ResInvalid, 32'h0, "invalid job");
+    reg_write(RegCtrl, CtrlClear);
+    reg_write(RegSticky, 32'h3);
+    reg_write(RegIrqStatus, 32'h7);
+
+    poison_expected();
+    desc = late;
+    run_job("job after the invalid ones");
+  endtask
+
+  // Reset with bursts outstanding, an APB read in the first cycle after it
+  task automatic test_reset_mid_traffic();
+    logic [31:0] data;
+    load_case();
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    while (u_mem.outstanding_reads() < 2 || u_mem.outstanding_writes() < 1) begin
+      @(posedge clk);
+      if (u_mem.cycle - push_cycle > max_cycles / 2) $fatal(1, "reset: the job never had reads and writes outstanding");
+    end
+    $display("reset: %0d reads and %0d writes outstanding at cycle %0d", u_mem.outstanding_reads(),
+             u_mem.outstanding_writes(), u_mem.cycle);
+    reset_dut(5);
+    reg_read(RegId, data);
+    if (data !== IdValue) $fatal(1, "reset: ID reads 0x%08h in the first access after reset", data);
+    expect_status(1'b0, 1'b0, 0, 0, "after reset");
+    reg_expect(RegCplInfo, 32'h0, 32'hffff_ffff, "after reset");
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, "after reset");
+    reg_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, "after reset");
+    for (int i = 0; i < NumStaging; i++) reg_expect(RegStaging + 12'(4 * i), 32'h0, 32'hffff_ffff, "staging after reset");
+    stats_mark();
+    clocks(200);
+    if (u_mem.valid_cycles != stat_valid_cycles) $fatal(1, "reset: bus traffic after reset without a job");
+    poison_expected();
+    run_job("job after reset");
+  endtask
+
+  // ===========================================================================
+  // Tests: registers
+  // ===========================================================================
+
+  function automatic logic [31:0] staging_mask(int index);
+    case (index)
+      DAlpha2: return 32'h00ff_ffff;
+      DIters:  return 32'h7f7f_7f7f;
+      DTag:    return 32'h0001_ffff;
+      default: return 32'hffff_ffff;
+    endcase
+  endfunction
+
+  int map_errors;
+
+  task automatic map_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, int expect_err,
+                            string what);
+    logic [31:0] data;
+    reg_read(addr, data, ExpectAny);
+    if ((data & mask) !== (value & mask) || (expect_err != ExpectAny && u_apb.last_error != expect_err)) begin
+      map_errors++;
+      $display("map: %s at 0x%03h reads 0x%08h PSLVERR %0b, expected 0x%08h under mask 0x%08h PSLVERR %0d",
+               what, addr, data, u_apb.last_error, value, mask, expect_err);
+    end
+  endtask
+
+  task automatic map_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, int expect_err, string what);
+    u_apb.apb_write(addr, data, strb, ExpectAny);
+    if (expect_err != ExpectAny && u_apb.last_error != expect_err) begin
+      map_errors++;
+      $display("map: %s write at 0x%03h gave PSLVERR %0b, expected %0d", what, addr, u_apb.last_error,
+               expect_err);
+    end
+  endtask
+
+  task automatic test_register_map();
+    logic [11:0] holes[$] = '{12'h01c, 12'h030, 12'h03c, 12'h074, 12'h100, 12'hffc};
+    map_errors = 0;
+    map_expect(RegId, IdValue, 32'hffff_ffff, ExpectOkay, "ID");
+    map_expect(RegConfig, {5'h0, 11'(MAX_WIDTH), 8'h0, 4'(PYR_LEVELS), 4'(NUM_STAGES)}, 32'h07ff_00ff,
+               ExpectOkay, "CONFIG");
+    map_expect(RegCtrl, 32'h0, 32'hffff_ffff, ExpectOkay, "CTRL");
+    map_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, "STATUS");
+    map_expect(RegSticky, 32'h0, 32'h3, ExpectOkay, "STICKY");
+    map_expect(RegIrqStatus, 32'h0, 32'h7, ExpectOkay, "IRQ_STATUS");
+    map_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, ExpectOkay, "IRQ_ENABLE");
+    map_expect(RegCplInfo, 32'h0, 32'hffff_ffff, ExpectOkay, "CPL_INFO");
+    map_expect(RegCplAddr, 32'h0, 32'hffff_ffff, ExpectOkay, "CPL_ADDR");
+    map_expect(RegCplCycles, 32'h0, 32'hffff_ffff, ExpectOkay, "CPL_CYCLES");
+
+    // staging registers with byte strobes
+    for (int i = 0; i < NumStaging; i++) begin
+      map_write(RegStaging + 12'(4 * i), 32'h1122_3340 + 32'(i << 8), 4'hf, ExpectOkay, "staging");
+      map_expect(RegStaging + 12'(4 * i), 32'h1122_3340 + 32'(i << 8), staging_mask(i), ExpectOkay, "staging");
+      map_write(RegStaging + 12'(4 * i), 32'haabb_ccdd, 4'b0101, ExpectOkay, "staging");
+      map_expect(RegStaging + 12'(4 * i), 32'h11bb_33dd + 32'(i << 8), staging_mask(i), ExpectOkay,
+                 "staging after a strobed write");
+    end
+    map_write(RegIrqEnable, 32'h7, 4'hf, ExpectOkay, "IRQ_ENABLE");
+    map_expect(RegIrqEnable, 32'h7, 32'h7, ExpectOkay, "IRQ_ENABLE");
+    map_write(RegIrqEnable, 32'h0, 4'h0, ExpectOkay, "IRQ_ENABLE");
+    map_expect(RegIrqEnable, 32'h7, 32'h7, ExpectOkay, "IRQ_ENABLE after a write without strobes");
+    map_write(RegIrqEnable, 32'h0, 4'hf, ExpectOkay, "IRQ_ENABLE");
+
+    foreach (holes[i]) begin
+      map_expect(holes[i], 32'h0, 32'hffff_ffff, ExpectError, "unmapped offset");
+      map_write(holes[i], 32'hffff_ffff, 4'hf, ExpectError, "unmapped offset");
+    end
+    map_write(RegId, 32'h0, 4'hf, ExpectAny, "ID");
+    map_expect(RegId, IdValue, 32'hffff_ffff, ExpectOkay, "ID after a write");
+    map_write(RegCplPop, 32'h0, 4'hf, ExpectOkay, "CPL_POP");
+    map_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, "STATUS after the map test");
+    if (u_mem.handshakes != 0) $fatal(1, "map: bus traffic without a job");
+    if (map_errors != 0) $fatal(1, "map: %0d register checks failed", map_errors);
+  endtask
+
+  // ===========================================================================
+  // Tests: cycle-exact races, replayed after reset
+  // ===========================================================================
+
+  // Push the job with all causes enabled and return the irq rise after the push
+  task automatic sweep_run(int action_offset, logic [31:0] action, int expect_err, output int result,
+                           output longint unsigned irq_offset, output bit action_error);
+    longint unsigned target;
+    reset_dut(4);
+    clocks(2);
+    reg_write(RegIrqEnable, 32'h7);
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    irq_offset   = 0;
+    action_error = 1'b0;
+    if (action_offset >= 0) begin
+      // the access phase of the action lands on push_cycle + action_offset
+      target = push_cycle + longint'(action_offset) - 2;
+      if (u_mem.cycle >= target) $fatal(1, "sweep: offset %0d is too early", action_offset);
+      while (u_mem.cycle < target) begin
+        @(posedge clk);
+        if (irq && irq_offset == 0) irq_offset = u_mem.cycle - push_cycle;
+      end
+      u_apb.apb_write(RegCtrl, action, 4'hf, expect_err);
+      action_error = u_apb.last_error;
+    end
+    while (!irq) @(posedge clk);
+    if (irq_offset == 0) irq_offset = u_mem.cycle - push_cycle;
+    wait_record();
+    pop_record();
+    result = cpl_info[18:16];
+  endtask
+
+  task automatic test_abort_at_completion();
+    int              result;
+    longint unsigned irq_offset;
+    longint unsigned base_irq;
+    bit              unused;
+    int              results[int];
+    int              first_done;
+    load_case();
+    sweep_run(-1, 32'h0, ExpectOkay, result, base_irq, unused);
+    if (result != ResDone) $fatal(1, "sweep: the reference run ended %0d", result);
+    $display("sweep: irq_o rises %0d cycles after the push", base_irq);
+
+    first_done = -1;
+    for (int offset = int'(base_irq) - 6; offset <= int'(base_irq) - 1; offset++) begin
+      sweep_run(offset, CtrlAbort, ExpectOkay, result, irq_offset, unused);
+      results[offset] = result;
+      $display("sweep: abort at push + %0d ends %0d, irq at push + %0d", offset, result, irq_offset);
+      if (result != ResDone && result != ResAborted) $fatal(1, "sweep: abort gave result %0d", result);
+      if (result == ResDone) begin
+        if (irq_offset != base_irq) $fatal(1, "sweep: an ignored abort moved the completion");
+        if (first_done < 0) first_done = offset;
+        reg_expect(RegIrqStatus, 32'h1, 32'h7, "ignored abort");
+        expect_status(1'b0, 1'b0, 0, 0, "ignored abort");
+      end else if (first_done >= 0) begin
+        $fatal(1, "sweep: abort at push + %0d aborted after one at push + %0d was ignored", offset, first_done);
+      end
+    end
+    if (first_done < 0) $fatal(1, "sweep: no abort near the completion was ignored");
+    if (results[first_done - 1] != ResAborted) $fatal(1, "sweep: no aborted run just before the completion");
+
+    // completion cycle is the last one before the record shows, one or two
+    // cycles ahead of irq_o depending on how the set cycle is read
+    if (base_irq - longint'(first_done) > 2 || base_irq - longint'(first_done) < 1) begin
+      $fatal(1, "sweep: the first ignored abort is %0d cycles ahead of irq_o, expected 1 or 2",
+             base_irq - longint'(first_done));
+    end
+    $display("sweep: aborts up to push + %0d end the job, from push + %0d they are ignored", first_done - 1,
+             first_done);
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin : main
+    string test_name;
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "tb: +test=<name> is missing");
+    configure_bus();
+    $display("tb: test %s, MAX_WIDTH %0d NUM_STAGES %0d PYR_LEVELS %0d", test_name, MAX_WIDTH, NUM_STAGES,
+             PYR_LEVELS);
+    clocks(2);
+    reset_dut(8);
+
+    case (test_name)
+      "case_job":            test_case_job();
+      "sequence":            test_sequence();
+      "bus_error":           test_bus_error();
+      "abort":               test_abort();
+      "abort_idle":          test_abort_idle();
+      "abort_at_completion": test_abort_at_completion();
+      "queue_full":          test_queue_full();
+      "cpl_fifo_full":       test_cpl_fifo_full();
+      "interrupts":          test_interrupts();
+      "staging_during_job":  test_staging_during_job();
+      "back_to_back":        test_back_to_back();
+      "reset_mid_traffic":   test_reset_mid_traffic();
+      "register_map":        test_register_map();
+      default:               $fatal(1, "tb: unknown test '%s'", test_name);
+    endcase
+
+    clocks(10);
+    $display("TB PASS");
+    $finish;
+  end
+
+endmodule
