@@ -210,8 +210,8 @@ Code   Result        Cause
 A failure is latched in the cycle an abort is accepted while a job is active,
 a descriptor is found invalid, or the first error response or window violation
 of the job is seen. In that cycle the queue is emptied and the failure hold
-starts. A burst may still start in the four cycles after the failing response
-or the abort write, and from the fifth cycle on none starts. The job
+starts. A burst may still start in the five cycles after the failing response
+or the abort write, and from the sixth cycle on none starts. The job
 waits for every outstanding burst
 (an issued write burst always completes its W beats), clears the datapath and
 writes its completion record. An invalid job issues no memory traffic. The

@@ -127,7 +127,7 @@ module sgof_axi_mem
 
   // A new VALID is still allowed this many cycles after an error response,
   // because the datasheet gives no latency from the port to the failure latch.
-  int unsigned quiet_slack = 5;
+  int unsigned quiet_slack = 6;
 
   bit          trace  = 1'b0;
   bit          win_on = 1'b0;
