@@ -50,17 +50,21 @@ module sgof_apb_bfm (
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, input int expect_error,
                           output logic [31:0] rdata);
-    psel_o    <= 1'b1;
-    penable_o <= 1'b0;
-    pwrite_o  <= write;
-    paddr_o   <= addr;
-    pwdata_o  <= write ? data : 32'h0;
-    pstrb_o   <= write ? strb : 4'h0;
-    pprot_o   <= 3'b000;
-    @(posedge clk_i);
+    // Drive at the falling edge and sample before the rising edge, so that
+    // a transfer that follows another in the same time step cannot lose its
+    // setup phase to the previous transfer's release.
+    @(negedge clk_i);
+    psel_o    = 1'b1;
+    penable_o = 1'b0;
+    pwrite_o  = write;
+    paddr_o   = addr;
+    pwdata_o  = write ? data : 32'h0;
+    pstrb_o   = write ? strb : 4'h0;
+    pprot_o   = 3'b000;
 
-    penable_o <= 1'b1;
-    @(posedge clk_i);
+    @(negedge clk_i);
+    penable_o = 1'b1;
+    #1;
 
     if (pready_i !== 1'b1) begin
       $fatal(1, "apb: PREADY low in the access phase at 0x%03h (wait states are not allowed)", addr);
@@ -79,6 +83,7 @@ module sgof_apb_bfm (
       $fatal(1, "apb: PSLVERR expected on %s at 0x%03h", write ? "write" : "read", addr);
     end
 
+    @(posedge clk_i);
     psel_o    <= 1'b0;
     penable_o <= 1'b0;
     pwrite_o  <= 1'b0;
