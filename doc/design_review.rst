@@ -12,8 +12,8 @@ Sungrebe-OF Design Review
 The architecture was reviewed before design work by reviewers who had no part
 in it, from the requirements and the plan alone. They worked concrete cases
 through it and reported only faults they could show. A second review of the
-plan added four cases (SR-1 to SR-4). The findings, their fixes and the test or run that
-covers each are listed below.
+plan added four cases (SR-1 to SR-4). The findings, their fixes and the
+test or run that covers each are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -40,9 +40,8 @@ covers each are listed below.
      - The accuracy scene set is fixed before any RTL result, with motion
        within about 4 px at level 0. Larger motions are run and listed. No
        target changes.
-     - ``make test``: ``model_accuracy``, which misses the maximum target
-       (known issue) of the model against float64 on the
-       fixed set, larger motions listed
+     - ``make test``: ``model_accuracy`` on the fixed set, larger motions
+       listed; the maximum target is missed (known issue)
    * - DR-3
      - An abort followed by a push during the drain lost the pushed job. A
        bus error with jobs queued could let a later push run on a pyramid
@@ -121,6 +120,8 @@ covers each are listed below.
        see the error of that rounding.
      - medium
      - The float64 model builds its pyramid from the frames without
-       rounding, so the accuracy check includes the pyramid storage.
+       rounding, so the accuracy check includes the pyramid storage. That
+       storage is what misses the maximum target at the frame border, and
+       fractional bits in the stored pyramid levels are not built.
      - ``make test``: ``model_accuracy``, which misses the maximum target
        (known issue)
