@@ -263,19 +263,19 @@ algorithm document, section 3.4).
 height ``H_l`` (``W_0 = W``, ``W_(l+1) = ceil(W_l / 2)``). The layout of the
 pyramid and work buffers is listed below.
 
-=============  ===========================  ==================================
-Buffer         Region                       Offset, stride and size
-=============  ===========================  ==================================
-pyramid        level l, 1 <= l < PYR_LEVELS  stride ``R16(W_l)``, size stride *
-                                            ``H_l``, levels packed in order
-                                            from offset 0
-work           invariant records            offset 0, stride ``R16(8 W_0)``,
-                                            size stride * ``H_0``; level l uses
-                                            stride ``R16(8 W_l)`` from offset 0
-work           flow of level l >= 1         stride ``R16(4 W_l)``, size stride
-                                            * ``H_l``, packed in order after
-                                            the records
-=============  ===========================  ==================================
+=============  =============================  ==================================
+Buffer         Region                         Offset, stride and size
+=============  =============================  ==================================
+pyramid        level l, 1 <= l < PYR_LEVELS   stride ``R16(W_l)``, size stride *
+                                              ``H_l``, levels packed in order
+                                              from offset 0
+work           invariant records              offset 0, stride ``R16(8 W_0)``,
+                                              size stride * ``H_0``; level l uses
+                                              stride ``R16(8 W_l)`` from offset 0
+work           flow of level l >= 1           stride ``R16(4 W_l)``, size stride
+                                              * ``H_l``, packed in order after
+                                              the records, level 1 first
+=============  =============================  ==================================
 
 The prev and new frame buffers span ``stride * H`` bytes from their base, and
 the output flow buffer ``FLOW_STRIDE * H``. The pyramid buffers span the sum of

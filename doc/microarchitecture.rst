@@ -56,22 +56,25 @@ sgof_beat_if       grad to iter, and between stages: non-stalling beats
 
 The sequencer runs the passes of a job in order and never overlaps them. At
 the start of a pass it broadcasts ``pass_cfg_t`` with a one-cycle ``start``
-and sends one command to each channel the pass uses. The pass ends when every
+and sends one command to each channel the pass uses. Between passes and
+while idle ``cfg.kind`` is ``PassNone`` and the other fields keep their
+values. After a failure the kind is kept until the ``flush`` cycle, because
+the datapath still holds beats during the drain. The pass ends when every
 read command has delivered its last element and every write command has
 received the B response of its last burst, each signalled by one ``done``
 pulse. The use of the channels is listed below.
 
-==========  ===================  ===================  ==========================
-Channel     Pyramid pass         First pass, level l  Later pass, level l
-==========  ===================  ===================  ==========================
-R0          new frame, 1 B       I1 level l, 1 B      flow level l, 4 B
-R1          unused               coarse flow l+1, 4 B records, 8 B
+==========  ===================  =====================  ==========================
+Channel     Pyramid pass         First pass, level l    Later pass, level l
+==========  ===================  =====================  ==========================
+R0          new frame, 1 B       I1 level l, 1 B        flow level l, 4 B
+R1          unused               coarse flow l+1, 4 B   records, 8 B
                                  (when l < L-1)
-fill        unused               I2 level l lines     unused
-W0          new level 1, 1 B     flow level l, 4 B    flow level l, 4 B
-W1          new level 2, 1 B     records, 8 B (P>1)   unused
-W2          new level 3, 1 B     unused               unused
-==========  ===================  ===================  ==========================
+fill        unused               I2 level l lines       unused
+W0          new level 1, 1 B     flow level l, 4 B      flow level l, 4 B
+W1          new level 2, 1 B     records, 8 B (P>1)     unused
+W2          new level 3, 1 B     unused                 unused
+==========  ===================  =====================  ==========================
 
 ``sgof_route`` connects R0 to ``sgof_pyr``, ``sgof_grad`` or ``sgof_iter``,
 R1 to ``sgof_warp`` or ``sgof_iter``, W0 to ``sgof_pyr`` or ``sgof_iter``, W1
@@ -152,8 +155,13 @@ aligned address, checks them against the window of the fill command and
 returns whole beats in request order with ``rsp_last`` on the last beat of
 each request.
 
+A fill request that crosses a 4 KB boundary is split into two bursts, and
+``rsp_last`` marks only the last beat of the request.
+
 On ``stop`` the DMA issues no new burst and discards the rest of every
-command. It completes every outstanding burst, drops the read data, and raises
+command. The sequencer withdraws a command the DMA has not yet taken, and a
+write channel drops elements that arrive during the stop without returning
+credit. It completes every outstanding burst, drops the read data, and raises
 ``idle`` when nothing is outstanding.
 
 5 Warp and the read cache
@@ -182,6 +190,10 @@ Every RAM is single-port with no write mask and is instantiated through
 pairs of stream-consecutive pixels, writes one word every two beats and reads
 on the other beats, prefetching one beat early where the row length makes the
 parities collide. Column-pair addressing is not used, because at odd widths it
-falls one access behind per row. Every write is a whole word, and the enable
+falls one access behind per row. The pyramid stages store pairs of
+horizontal row sums, which arrive at most every second slot, so their
+per-row pairs lose no access at odd widths. A pyramid stage spends one or
+two extra slots at the end of every row, so level 0 is taken at slightly
+under one pixel per clock. Every write is a whole word, and the enable
 is asserted only for a valid pixel. Multiplier operand registers load only for
 a valid pixel. The latency FIFO of the cache uses ``sgof_ram_1r1w``.
