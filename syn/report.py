@@ -25,13 +25,15 @@ stat = reports / "synth_stat.txt"
 if not stat.exists():
     sys.exit(f"report: missing {stat.name}")
 text = stat.read_text()
-cells = re.findall(r"^\s+(\d+)\s+[\d.]+\s+cells$", text, re.M) or re.findall(r"Number of cells:\s+(\d+)", text)
-if not cells:
-    sys.exit("report: cell count not found in synth_stat.txt")
-figures["cells"] = int(cells[-1])
-figures["ram_macros"] = len(re.findall(r"fake(?:ram|regfile)\w*", " ".join(
-    line for line in text.splitlines() if re.match(r"\s+\d+\s+.*fake", line)))) or sum(
-    int(n) for n in re.findall(r"^\s+(\d+)\s+[\d.]*\s*fake\w+", text, re.M))
+top = re.search(r"=== design hierarchy ===.*?^\s+(\d+)\s+\S+\s+sgof_top\s*$", text, re.S | re.M)
+if not top:
+    sys.exit("report: sgof_top cell count not found in synth_stat.txt")
+figures["cells"] = int(top.group(1))
+netlist = results / "1_2_yosys.v"
+if not netlist.exists():
+    sys.exit("report: missing 1_2_yosys.v")
+macros = re.findall(r"^\s*(fake(?:ram|regfile)\w+)\s+\S+\s*\(", netlist.read_text(), re.M)
+figures["ram_macros"] = len(macros)
 
 # Timing: the final report after layout, or an STA run on the synthesized netlist
 final = reports / "6_finish.rpt"
@@ -50,7 +52,7 @@ else:
                               "SGOF_PLATFORM": str(flow / "platforms/asap7")},
                          stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     (reports / "sgof_sta.log").write_text(sta.stdout)
-    match = re.search(r"^worst slack\s+(-?[\d.]+)", sta.stdout, re.M)
+    match = re.search(r"^worst slack(?: max)?\s+(-?[\d.]+)", sta.stdout, re.M)
     if sta.returncode != 0 or not match:
         sys.exit("report: STA of the synthesized netlist failed, see sgof_sta.log")
     figures["setup_wns"] = float(match.group(1))
