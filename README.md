@@ -94,4 +94,19 @@ RESULTS_PLACEHOLDER
 
 ## Known issues
 
-KNOWN_PLACEHOLDER
+The list below holds every test that fails, every target missed and every
+check not yet run. A listed failing test still runs in `make test` and is
+reported there, but does not fail CI (`dv/known_issues.txt`).
+
+| Item | State and reason |
+|---|---|
+| Maximum endpoint error | Missed: 0.56 to 1.08 px against 0.25 px on the four fixed scenes (`model_accuracy`, listed). The pixels over the target lie within 8 px of the frame border, where the warp leaves the frame. There the float64 algorithm turns the rounding of the 8-bit pyramid levels into errors of 0.5 to 1 px. Guard bits between the stages, round half up and more fractional bits of I2w were each tried in the model and each still misses. Fractional bits in the stored pyramid levels would change the pyramid buffer format and are not built. Without an 8 px border the maximum is 0.06 to 0.13 px. |
+| DMA `all_with_fill` | Listed failing unit test: read channel 1 falls to about 0.9 element per clock when line fills share the eight read slots with the later-pass mix. The pass schedule never runs fills in a later pass. |
+| Formal proofs | `make formal` fails: the unbounded proofs (abc pdr) of raster order and stage windows on sgof_iter did not finish in 300 s, and the bounded proofs pass only to depth 48 and 24, which does not reach stage 1 or the end of a pass. Not part of CI yet. |
+| Layout | `make pnr` was not run, so routing, DRC, hold and the gate-level Icarus check of the netlist are not shown. |
+| Coverage | The coverage target of the requirements is not built yet. |
+| Idle enables | Bound checkers hold every unit's handshakes and valid outputs low outside its pass, and the stage RAM enables low without a valid beat. The RAM enables and multiplier operand enables inside the pyramid, warp and gradient units are not asserted by name in idle gaps. |
+| Narrow-level rate | `cycles_64x64_three_levels` reports the cycle count of a 64x64 three-level job but checks no limit against the stated rate for rows under 256 bytes. |
+| Top-level gaps | No top-level test yet injects errors in a later pass, pushes in the cycle a job starts with a full queue, or sets and clears an interrupt cause in one cycle. |
+| Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at slightly under one pixel per clock. |
+| CI time | `.ci/run` takes about CITIME_PLACEHOLDER minutes against the aim of ten, mostly in the Verilator builds of the top-level test configurations. |
