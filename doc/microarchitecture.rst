@@ -182,6 +182,12 @@ the fills that the request depends on have been written, and interpolates. A
 line is replaced only when no queued request refers to it, otherwise the tag
 stage stalls. All tags are invalidated at the start of every first pass.
 
+Each set records the 16-bit sequence number of the last queued request that
+uses it. When a set has gone unused for 65,536 requests the number can wrap
+and make the set look busy, which costs at most one extra drain of the
+latency FIFO and never returns wrong data. At most 16 fills are outstanding,
+four of them waiting for the port.
+
 6 RAMs
 ======
 
