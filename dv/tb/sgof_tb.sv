@@ -505,6 +505,7 @@ module sgof_tb;
     int              fd;
     int              space;
     string           line;
+    string           more;
     string           data;
     longint unsigned addr;
     longint unsigned count;
@@ -517,6 +518,10 @@ module sgof_tb;
       return 0;
     end
     while ($fgets(line, fd) != 0) begin
+      // $fgets can return part of a line in large files, so join the rest
+      while (line.len() > 0 && line[line.len()-1] != "\n" && $fgets(more, fd) != 0) begin
+        line = {line, more};
+      end
       line = strip(line);
       if (line.len() == 0 || line[0] == "#") continue;
       space = -1;
