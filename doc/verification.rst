@@ -461,8 +461,8 @@ The accuracy figures are measured by ``make test`` (test ``model_accuracy``).
 5.1 Model and units
 -------------------
 
-The tests of the models and of the units are listed below. A name in the
-state column ``planned`` has no entry in a ``tests.txt`` list yet.
+The tests of the models and of the units are listed below, with the list
+that holds them.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +470,7 @@ state column ``planned`` has no entry in a ``tests.txt`` list yet.
 
    * - Feature
      - Test
-     - State
+     - List
    * - Integer model against the specification
      - ``model_self_check``
      - ``dv/model/tests.txt``
@@ -485,26 +485,27 @@ state column ``planned`` has no entry in a ``tests.txt`` list yet.
      - ``dv/unit/pyr/tests.txt``
    * - Gradients and invariant terms, widths 1001, 501, 251, 17
      - ``grad_*``
-     - planned
+     - ``dv/unit/grad/tests.txt``
    * - Jacobi stages, every active stage count, smooth flow, flush
-     - ``iter_*``
-     - planned
+     - ``stage_*``, ``iter2_*``, ``iter4_*``, ``iter8_*``
+     - ``dv/unit/iter/tests.txt``
    * - Warp, cache fills, flow outside the frame
      - ``warp_*`` tests
      - ``dv/unit/warp/tests.txt``
    * - DMA bursts, 4 KB and row ends, windows, errors, stop
-     - ``dma_*``
-     - planned
+     - every test of the list
+     - ``dv/unit/dma/tests.txt``
    * - Registers, queue, completion FIFO, sequencer
-     - ``ctrl_*``
-     - planned
+     - every test of the list
+     - ``dv/unit/ctrl/tests.txt``
 
 5.2 Top level
 -------------
 
 The top-level tests are listed below. Each compares memory with a case of the
 integer model or checks a rule of the Interface Datasheet, and fails on the
-cycle watchdog. The names are planned.
+cycle watchdog. They are in ``dv/tb/tests.txt``, and the target tests in
+``dv/tb/tests_perf.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -512,58 +513,61 @@ cycle watchdog. The names are planned.
 
    * - Feature
      - Case or stimulus
-     - Planned name
+     - Tests
    * - One-level jobs, word for word
      - 64x64, 1001 wide, 16x16, iterations 1, 8, 9, 16, 64
-     - ``top_one_level_*``
+     - ``one_level_*``
    * - Independence of NUM_STAGES
      - one case on NUM_STAGES 2, 4 and 8
-     - ``top_stages_*``
+     - ``one_level_stages_2``, ``_4``, ``_8``
    * - Back-pressure and latency
      - random ready on every channel, 100-cycle read latency, reordered and
        interleaved read data
-     - ``top_random_ready``, ``top_latency_100``
+     - ``one_level_random_ready*``, ``one_level_latency_*``
    * - Flat region
      - ``flat``, ``flat_patch``
-     - ``top_flat``
+     - ``one_level_flat*``
    * - Multi-level jobs
      - PYR_LEVELS 1 to 4, MAX_WIDTH 320, 1280, 1920, 16x16 coarsest level,
        counts not a multiple of NUM_STAGES
-     - ``top_levels_*``
+     - ``levels_*``, ``max_width_*``, ``iters_not_multiple_of_*``
    * - Flow outside the frame, saturated flow
      - ``edge_out``, ``ramp_offset``, ``faint_offset``
-     - ``top_outside``, ``top_saturate``
+     - ``flow_outside_frame``, ``flow_saturated``
    * - Frame sequence reusing the kept pyramid
      - ``--jobs 3 --pyr-first``
-     - ``top_sequence``
+     - ``sequence_*``
    * - Pyramid-only job
      - ``--pyramid-only``
-     - ``top_pyramid_only``
+     - ``pyramid_only_*``
    * - Invalid descriptors, no memory traffic
      - every ``--break`` rule
-     - ``top_invalid_*``
+     - ``invalid_*``
    * - Buffer ending at 2^32
      - ``--top-buffer`` for each buffer
-     - ``top_buffer_top_*``
+     - ``buffer_ends_at_4g_*``
    * - Bus errors
      - SLVERR and DECERR on R and B, at each level and in the pyramid pass
-     - ``top_bus_error_*``
+     - ``bus_error_*``
    * - Abort, drain and hold
      - abort mid-level then a checked job, push in the drain and in the latch
        cycle, clear in the drain, abort while idle and in the completion
        cycle
-     - ``top_abort_*``, ``top_push_*``, ``top_clear_*``
+     - ``abort_*``
    * - Queue and completion FIFO
      - push to a full queue, full completion FIFO, back-to-back done and
        invalid jobs, staging writes during a job
-     - ``top_queue_*``, ``top_cpl_*``
+     - ``queue_full``, ``cpl_fifo_full``, ``back_to_back_done_invalid``, ``staging_during_job``
    * - Interrupts
      - enable, mask, W1C, set and clear in one cycle
-     - ``top_interrupts``
+     - ``interrupts`` (set and clear in one cycle is not tested)
+   * - APB back-to-back transfers
+     - no idle cycle between transfers
+     - ``apb_back_to_back_*``
    * - Reset
      - reset with bursts outstanding, APB access in the first cycle after
        reset, then a checked job
-     - ``top_reset_mid_traffic``
+     - ``reset_mid_traffic``
    * - Cycle and traffic targets
      - ``perf_translate``, ``perf_rotate_4deg`` at 1280x800, 100-cycle
        latency, 8 and 16 iterations, in ``make perf``
