@@ -159,6 +159,8 @@ def main():
                 continue
             jobs.append(pool.submit(run, test, key, args.timeout))
         for job in futures.as_completed(jobs):
+            if job.cancelled():
+                continue
             name, ok, seconds, log, reason = job.result()
             if not ok and args.first_fail:
                 for other in jobs:
