@@ -162,7 +162,7 @@ def main():
             if job.cancelled():
                 continue
             name, ok, seconds, log, reason = job.result()
-            if not ok and args.first_fail:
+            if not ok and args.first_fail and name not in known:
                 for other in jobs:
                     other.cancel()
             if ok:

@@ -62,7 +62,7 @@ def run_row(row):
     if "build FAIL" in result.stdout:
         return ident, "build-error", ""
     failing = [line.split()[1] for line in result.stdout.splitlines()
-               if line.startswith("FAIL ") and "time-out" not in line]
+               if line.startswith("FAIL ") and "time-out" not in line and "listed known issue" not in line]
     if failing:
         return ident, "killed", failing[0]
     return ident, "survived", ""
