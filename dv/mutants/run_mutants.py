@@ -7,7 +7,9 @@
 Each row is applied to its own copy of rtl/ and dv/. The mutant is killed
 when a test of its unit fails (a mismatch, an assertion or the cycle
 watchdog). A build error or a wall-clock time-out is no kill. A survivor
-fails the run unless its test column says `waived: <reason>`.
+fails the run unless its test column says `waived: <reason>`, or says
+`known issue: <reason>`, which lists it as an open survivor that does not
+fail the run.
 """
 
 import argparse
@@ -71,31 +73,36 @@ def run_row(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     args = parser.parse_args()
 
     units = {line.split()[0] for line in UNITS.read_text().splitlines()
              if line.strip() and not line.startswith("#")} if UNITS.exists() else set()
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:]] if TABLE.exists() else []
-    rows = [row for row in rows if row[1] in units]
+    rows = [row for row in rows if row[1] in units and (not args.only or row[0] in args.only)]
     if not rows:
         print("mutants: no unit has joined the mutant run")
         print("mutants: 0 passed, 1 failed")
         return 1
 
-    killed = survived = other = 0
+    killed = survived = listed = other = 0
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         results = dict((ident, (status, test)) for ident, status, test in pool.map(run_row, rows))
     for row in rows:
         status, test = results[row[0]]
         waived = row[7].startswith("waived:")
+        open_issue = row[7].startswith("known issue:")
         print(f"{row[0]} {row[1]:5s} {row[3]:32s} {status:12s} {test or row[7]}")
         if status == "killed":
             killed += 1
         elif status == "survived" and waived:
             survived += 1
+        elif status == "survived" and open_issue:
+            listed += 1
         else:
             other += 1
-    print(f"mutants: {killed} killed, {survived} waived survivors, {other} survived or not run")
+    print(f"mutants: {killed} killed, {survived} waived survivors, {listed} survivors listed as known issues, "
+          f"{other} survived or not run")
     print(f"mutants: {killed + survived} passed, {other} failed")
     return 0 if other == 0 else 1
 

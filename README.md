@@ -54,7 +54,7 @@ verification plan.
 | dv/model/ | bit-exact NumPy model, float64 model, scenes and case generator |
 | dv/unit/, dv/tb/ | unit testbenches and the top-level testbench |
 | dv/formal/ | SymbiYosys proofs of the stage array |
-| dv/mutants/ | mutant table and scripts |
+| dv/mutants/ | mutant table of deliberate test bugs, each applied only to a copy of the RTL, and its scripts |
 | syn/ | OpenROAD flow configuration and SDC for ASAP7 |
 | sw/ | register header |
 
@@ -82,15 +82,24 @@ checks the tools and runs `make lint`, `make elab`, `make test` and
 
 Each figure below names the make target that measured it.
 
-| Figure | Target | Measured | Target met | Make target |
+| Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
+| Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.80 M | yes | `make perf` (perf_translate) |
+| Cycles per frame pair, same, 4-degree rotation | 6.5 M | 8.04 M | no | `make perf` (perf_rotate_4deg) |
+| DRAM bytes per level-0 pixel, 16 iterations, translation | 48 | 41.94 | yes | `make perf` (perf_translate) |
+| DRAM bytes per level-0 pixel, 16 iterations, 4-degree rotation | 48 | 51.26 | no | `make perf` (perf_rotate_4deg) |
+| DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 10.44 | yes | `make perf` (perf_bytes_8_iters) |
 | Mean endpoint error against float64, fixed scenes | 0.03 px | 0.0089 to 0.0095 px | yes | `make test` (model_accuracy) |
 | Maximum endpoint error against float64, fixed scenes | 0.25 px | 0.56 to 1.08 px | no | `make test` (model_accuracy) |
-| Read rates of the DMA at 100-cycle latency, later-pass mix | 1 element per clock | 1.000 and 0.998 | yes | `make test` (later_pass_rate) |
-| Warp cache, 4-degree rotation, 1280x800, 100-cycle fills | | 1.034 cycles per pixel | | `make test` (warp_rotate_cycles) |
-| Slow-corner setup slack of the synthesized default build | 0 ps | see below | | `make synth` |
+| Read rates of the DMA at 100-cycle latency, later-pass mix | | 1.000 and 0.998 elements per clock | | `make test` (later_pass_rate) |
+| Warp unit alone, 4-degree rotation field, 1280x800, 100-cycle fills | | 1.034 cycles per pixel | | `make test` (warp_rotate_cycles) |
+| Setup slack at the slow corner, default build, after synthesis (no wires, ideal clock) | 0 ps | +62.2 ps | yes | `make synth` |
+| Cells and RAM macros, default build | | 461,929 cells, 107 macros | | `make synth` |
 
-RESULTS_PLACEHOLDER
+The three `make perf` jobs also match the model word for word at 1280x800.
+`make perf` was run with `--opt=-O0` models in this measurement, which does
+not change any count. The worst synthesized path runs from the warp sample
+positions through the cache tag stage into the latency FIFO pointer.
 
 ## Known issues
 
@@ -100,6 +109,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 
 | Item | State and reason |
 |---|---|
+| Cycles and traffic on the 4-degree rotation | Missed: 8.04 M cycles against 6.5 M and 51.26 bytes per level-0 pixel against 48 (`perf_rotate_4deg`, `make perf`). The warp unit alone reaches 1.034 cycles per pixel on a smooth 4-degree rotation field, so the extra cycles and cache fills come from the initial flow the engine forms on this scene, whose motion (up to about 50 px at the corners) is far beyond the capture range of three levels. One attempt so far; the cause is not yet confirmed. |
 | Maximum endpoint error | Missed: 0.56 to 1.08 px against 0.25 px on the four fixed scenes (`model_accuracy`, listed). The pixels over the target lie within 8 px of the frame border, where the warp leaves the frame. There the float64 algorithm turns the rounding of the 8-bit pyramid levels into errors of 0.5 to 1 px. Guard bits between the stages, round half up and more fractional bits of I2w were each tried in the model and each still misses. Fractional bits in the stored pyramid levels would change the pyramid buffer format and are not built. Without an 8 px border the maximum is 0.06 to 0.13 px. |
 | DMA `all_with_fill` | Listed failing unit test: read channel 1 falls to about 0.9 element per clock when line fills share the eight read slots with the later-pass mix. The pass schedule never runs fills in a later pass. |
 | Formal proofs | `make formal` fails: the unbounded proofs (abc pdr) of raster order and stage windows on sgof_iter did not finish in 300 s, and the bounded proofs pass only to depth 48 and 24, which does not reach stage 1 or the end of a pass. Not part of CI yet. |
