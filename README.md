@@ -97,8 +97,8 @@ Each figure below names the make target that measured it.
 | Cells and RAM macros, default build | | 461,929 cells, 107 macros | | `make synth` |
 
 The three `make perf` jobs also match the model word for word at 1280x800.
-`make perf` was run with `--opt=-O0` models in this measurement, which does
-not change any count. The worst synthesized path runs from the warp sample
+These perf figures were measured with the simulation models built without
+C++ optimization (`--opt=-O0`), which changes no cycle or byte count. The worst synthesized path runs from the warp sample
 positions through the cache tag stage into the latency FIFO pointer.
 
 ## Known issues
