@@ -8,11 +8,14 @@ Each row is applied to its own copy of rtl/ and dv/. The mutant is killed
 when a test of its unit fails (a mismatch, an assertion or the cycle
 watchdog). A build error or a wall-clock time-out is no kill. A survivor
 fails the run unless its test column says `waived: <reason>`, or says
+`equivalent: ...`, in which case eqy must prove the mutated module equal to
+the original (modules with flat ports only), or says
 `known issue: <reason>`, which lists it as an open survivor that does not
 fail the run.
 """
 
 import argparse
+import os
 import concurrent.futures as futures
 import pathlib
 import shutil
@@ -36,6 +39,33 @@ UNIT_TESTS = {
 }
 
 
+EQY_CONFIG = """[gold]
+read_slang -D SYNTHESIS --ignore-assertions --top {top} {package} gold.sv
+prep -top {top}
+
+[gate]
+read_slang -D SYNTHESIS --ignore-assertions --top {top} {package} gate.sv
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove_row(row, path, lines):
+    work = WORK / row[0] / "eqy"
+    work.mkdir(parents=True, exist_ok=True)
+    (work / "gold.sv").write_text((ROOT / row[3].split(":")[0]).read_text())
+    (work / "gate.sv").write_text("".join(lines))
+    (work / "proof.eqy").write_text(EQY_CONFIG.format(top=path.stem, package=ROOT / "rtl/pkg/sgof_pkg.sv"))
+    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
+                            stderr=subprocess.STDOUT, text=True, env={**os.environ, "TMPDIR": "/tmp"})
+    (work / "eqy.log").write_text(result.stdout)
+    proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    return row[0], "equivalent" if proved else "not-proved", ""
+
+
 def run_row(row):
     ident, unit, kind, location, operator, old, new, test = row
     file, number = location.split(":")
@@ -53,6 +83,8 @@ def run_row(row):
     code = lines[index].split("//")[0].rstrip()
     lines[index] = lines[index].replace(code.strip(), new, 1)
     path.write_text("".join(lines))
+    if test.startswith("equivalent:"):
+        return prove_row(row, path, lines)
 
     lists = [copy / name for name in UNIT_TESTS[unit] if (copy / name).exists()]
     if not lists:
@@ -93,7 +125,7 @@ def main():
         waived = row[7].startswith("waived:")
         open_issue = row[7].startswith("known issue:")
         print(f"{row[0]} {row[1]:5s} {row[3]:32s} {status:12s} {test or row[7]}")
-        if status == "killed":
+        if status in ("killed", "equivalent"):
             killed += 1
         elif status == "survived" and waived:
             survived += 1
@@ -101,7 +133,7 @@ def main():
             listed += 1
         else:
             other += 1
-    print(f"mutants: {killed} killed, {survived} waived survivors, {listed} survivors listed as known issues, "
+    print(f"mutants: {killed} killed or proved equivalent, {survived} waived survivors, {listed} survivors listed as known issues, "
           f"{other} survived or not run")
     print(f"mutants: {killed + survived} passed, {other} failed")
     return 0 if other == 0 else 1
