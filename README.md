@@ -72,7 +72,8 @@ OpenROAD flow scripts for ASAP7 in `FLOW_HOME`.
 | `make mutants` | the mutant table, each fault on its own copy against its unit's tests |
 | `make perf` | the 1280x800 target tests |
 | `make formal` | SymbiYosys proofs of the stage array and their simulation twins |
-| `make synth` | synthesis of the default build and slow-corner timing |
+| `make synth` | synthesis of the default build (1280/8/3) and slow-corner timing of its netlist |
+| `make pnr` | the stock OpenROAD flow on the reduced build (MAX_WIDTH 320, NUM_STAGES 2, PYR_LEVELS 3) from the same config and SDC, because the full build is far past 40,000 cells |
 
 The test command of CI is `.ci/run`, which installs the Python packages,
 checks the tools and runs `make lint`, `make elab`, `make test` and
@@ -98,8 +99,9 @@ Each figure below names the make target that measured it.
 
 The three `make perf` jobs also match the model word for word at 1280x800.
 These perf figures were measured with the simulation models built without
-C++ optimization (`--opt=-O0`), which changes no cycle or byte count. The worst synthesized path runs from the warp sample
-positions through the cache tag stage into the latency FIFO pointer.
+C++ optimization (`--opt=-O0`), which changes no cycle or byte count. The
+worst synthesized path runs from the warp sample positions through the cache
+tag stage into the latency FIFO pointer.
 
 ## Known issues
 
@@ -111,7 +113,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 |---|---|
 | Cycles and traffic on the 4-degree rotation | Missed: 8.04 M cycles against 6.5 M and 51.26 bytes per level-0 pixel against 48 (`perf_rotate_4deg`, `make perf`). The warp unit alone reaches 1.034 cycles per pixel on a smooth 4-degree rotation field, so the extra cycles and cache fills come from the initial flow the engine forms on this scene, whose motion (up to about 50 px at the corners) is far beyond the capture range of three levels. One attempt so far; the cause is not yet confirmed. |
 | Maximum endpoint error | Missed: 0.56 to 1.08 px against 0.25 px on the four fixed scenes (`model_accuracy`, listed). The pixels over the target lie within 8 px of the frame border, where the warp leaves the frame. There the float64 algorithm turns the rounding of the 8-bit pyramid levels into errors of 0.5 to 1 px. Guard bits between the stages, round half up and more fractional bits of I2w were each tried in the model and each still misses. Fractional bits in the stored pyramid levels would change the pyramid buffer format and are not built. Without an 8 px border the maximum is 0.06 to 0.13 px. |
-| Mutant survivors | M19 (a wider argument of a sequencer function) and M25 (one loop turn past the end of the DMA error slots) survive their units' tests and are listed in the mutant table as known issues, which do not fail `make mutants`. Both change only values that the design never reaches, and neither has an equivalence proof yet. M02 and M09 are waived as equivalent, and M28 is proved equivalent by eqy. |
+| Mutant survivors | M19 (a wider argument of a sequencer function) and M25 (one loop turn past the end of the DMA error slots) survive their units' tests and are listed in the mutant table as known issues, which do not fail `make mutants`. Both change only values that the design never reaches, and neither has an equivalence proof yet. M02 and M09 are waived with their reasons in the table, and M28 is proved equivalent by eqy. |
 | DMA `all_with_fill` | Listed failing unit test: read channel 1 falls to about 0.9 element per clock when line fills share the eight read slots with the later-pass mix. The pass schedule never runs fills in a later pass. |
 | Formal proofs | `make formal` fails: the unbounded proofs (abc pdr) of raster order and stage windows on sgof_iter did not finish in 300 s, and the bounded proofs pass only to depth 48 and 24, which does not reach stage 1 or the end of a pass. Not part of CI yet. |
 | Layout | `make pnr` was not run, so routing, DRC, hold and the gate-level Icarus check of the netlist are not shown. |
