@@ -134,6 +134,33 @@ def main():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
 
+    # Sequential run that stops at the first failure, building only what it needs
+    if args.first_fail:
+        built = {}
+        passed, failed = [], []
+        for test in tests:
+            key = build_key(test) if "top" in test else None
+            if key is not None and key not in built:
+                built[key] = build(key, test, 2, args.opt)[1]
+                print(f"build {'ok  ' if built[key] else 'FAIL'} {key}", flush=True)
+            if key is not None and not built[key]:
+                failed.append(test["name"])
+                print(f"FAIL {test['name']} (build failed)", flush=True)
+                break
+            name, ok, seconds, log, reason = run(test, key, args.timeout)
+            if ok:
+                passed.append(name)
+                print(f"pass {name} ({seconds:.0f} s)", flush=True)
+            elif name in known:
+                print(f"FAIL {name} ({reason}, listed known issue) log {log.relative_to(ROOT)}", flush=True)
+            else:
+                failed.append(name)
+                print(f"FAIL {name} ({reason}) log {log.relative_to(ROOT)}", flush=True)
+                print(f"{args.label}: stopped at the first failure")
+                break
+        print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
+        return 1 if failed or not tests else 0
+
     # Builds
     builds = {}
     for test in tests:

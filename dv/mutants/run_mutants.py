@@ -92,7 +92,9 @@ def run_row(row):
     result = subprocess.run([sys.executable, str(copy / "dv/run_tests.py"), "-j", "1", "--timeout", "600", "--first-fail", "--opt=-O0"]
                             + [str(name) for name in lists], cwd=copy, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True)
-    (copy / "run.log").write_text(result.stdout)
+    (WORK / f"{ident}.log").write_text(result.stdout)
+    # Each copy holds several simulation builds, so it is removed once read
+    shutil.rmtree(copy)
     if "build FAIL" in result.stdout:
         return ident, "build-error", ""
     failing = [line.split()[1] for line in result.stdout.splitlines()
