@@ -6,3 +6,4 @@ rtl/dma/sgof_dma_fill.sv
 rtl/dma/sgof_dma_wr.sv
 rtl/dma/sgof_dma.sv
 rtl/dma/sgof_dma_chk.sv
+rtl/dma/sgof_dma_arb_chk.sv
