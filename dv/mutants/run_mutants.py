@@ -89,7 +89,7 @@ def run_row(row):
     lists = [copy / name for name in UNIT_TESTS[unit] if (copy / name).exists()]
     if not lists:
         return ident, "no-tests", ""
-    result = subprocess.run([sys.executable, str(copy / "dv/run_tests.py"), "-j", "1", "--timeout", "600", "--first-fail", "--opt=-O0"]
+    result = subprocess.run([sys.executable, str(copy / "dv/run_tests.py"), "-j", "1", "--timeout", "1800", "--first-fail", "--opt=-O0"]
                             + [str(name) for name in lists], cwd=copy, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True)
     (WORK / f"{ident}.log").write_text(result.stdout)
