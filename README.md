@@ -122,4 +122,4 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Narrow-level rate | `cycles_64x64_three_levels` reports the cycle count of a 64x64 three-level job but checks no limit against the stated rate for rows under 256 bytes. |
 | Top-level gaps | No top-level test yet injects errors in a later pass, pushes in the cycle a job starts with a full queue, or sets and clears an interrupt cause in one cycle. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at slightly under one pixel per clock. |
-| CI time | `.ci/run` takes about CITIME_PLACEHOLDER minutes against the aim of ten, mostly in the Verilator builds of the top-level test configurations. |
+| CI time | `.ci/run` took about 12 minutes for lint, elab and test on an 8-core machine, plus the mutant run, in which mutant M24 alone needs about 15 minutes before the control testbench watchdog ends it. The aim is ten minutes in all. |
