@@ -76,15 +76,17 @@ formal:
 # -----------------------------------------------------------------------------
 # Synthesis and layout
 # -----------------------------------------------------------------------------
-FLOW_HOME ?= /opt/orfs/flow
+ifeq ($(FLOW_HOME),)
+flow_home_check = $(error FLOW_HOME must name the OpenROAD flow scripts)
+endif
 
 synth:
-	TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
+	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  FLOW_VARIANT=full synth
 	$(PYTHON) syn/report.py build/flow_full full
 
 pnr:
-	TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
+	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=3 FLOW_VARIANT=small NUM_CORES=$(JOBS)
 	$(PYTHON) syn/report.py build/flow_small small
 

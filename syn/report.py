@@ -4,6 +4,7 @@
 # =============================================================================
 """Prints the figures of a flow run and fails when one cannot be read."""
 
+import os
 import pathlib
 import re
 import subprocess
@@ -11,7 +12,7 @@ import sys
 
 work = pathlib.Path(sys.argv[1]).resolve()
 variant = sys.argv[2]
-flow = pathlib.Path("/opt/orfs/flow")
+flow = pathlib.Path(os.environ["FLOW_HOME"])
 results = next(work.glob(f"results/asap7/*/{variant}"), None)
 reports = next(work.glob(f"reports/asap7/*/{variant}"), None)
 logs = next(work.glob(f"logs/asap7/*/{variant}"), None)
