@@ -36,8 +36,11 @@ Symbol                    Meaning
 2 Pyramid
 =========
 
-Level 0 is the frame. Level l+1 has width ``ceil(W/2)`` and height
-``ceil(H/2)`` of level l. Its pixel (x, y) is
+Every sample that the engine reads from a pyramid level is an unsigned 16-bit
+value with 8 fractional bits (Q8.8). Level 0 is the 8-bit frame, read as
+``L0(x, y) = 256 * frame(x, y)``. Levels 1 and up are stored in Q8.8 in memory
+(interface datasheet, section 5.1). Level l+1 has width ``ceil(W/2)`` and
+height ``ceil(H/2)`` of level l. Its pixel (x, y) is
 
 .. code-block:: text
 
@@ -45,9 +48,11 @@ Level 0 is the frame. Level l+1 has width ``ceil(W/2)`` and height
    S = sum over i, j in 0..4 of k[i] * k[j] * L(clamp(2x+i-2, 0, W-1), clamp(2y+j-2, 0, H-1))
    out = (S + 128) >> 8
 
-where L is level l as stored (8 bits). A job builds levels 1 to PYR_LEVELS-1
-of the new frame only. Levels of the previous frame were built by the job
-before, or by a pyramid-only job.
+where L is level l in Q8.8. The weights sum to 256, so ``out`` never exceeds
+the largest input sample and needs no saturation. Level 1 is exact, because
+its inputs are multiples of 256. A job builds levels 1 to PYR_LEVELS-1 of the
+new frame only. Levels of the previous frame were built by the job before, or
+by a pyramid-only job.
 
 3 Level processing
 ==================
@@ -75,7 +80,8 @@ This is the bilinear upsample on the same grid, doubled.
 3.2 Warped image
 ----------------
 
-For each pixel (x, y) of the level, with w = (wu, wv):
+For each pixel (x, y) of the level, with w = (wu, wv) and I2 the level in
+Q8.8:
 
 .. code-block:: text
 
@@ -86,25 +92,29 @@ For each pixel (x, y) of the level, with w = (wu, wv):
    ya = clamp(iy, 0, H-1)     yb = clamp(iy + 1, 0, H-1)
    P  = (128-fx)(128-fy) I2(xa,ya) + fx(128-fy) I2(xb,ya)
       + (128-fx) fy I2(xa,yb)      + fx fy I2(xb,yb)
-   J  = (P + 2048) >> 12
+   J  = (P + 8192) >> 14
 
-J is the warped sample I2w in unsigned Q8.2 (0 to 1020).
+J is the warped sample I2w in unsigned Q8.8 (0 to 65535). Each weight is at
+most 16384 and fits 15 unsigned bits, so each term is one 15x16 product.
 
 3.3 Gradients
 -------------
 
-Let ``A(x,y) = 4 * I1(x,y)`` and ``B(x,y) = J(x,y)``, both in Q8.2, with any
-coordinate past the right or bottom edge replaced by W-1 or H-1. With
+Let ``A(x,y) = I1(x,y)`` in Q8.8 and ``B(x,y) = J(x,y)``, with any coordinate
+past the right or bottom edge replaced by W-1 or H-1. With
 ``x' = min(x+1, W-1)`` and ``y' = min(y+1, H-1)``:
 
 .. code-block:: text
 
-   Ex = A(x',y) - A(x,y) + A(x',y') - A(x,y') + B(x',y) - B(x,y) + B(x',y') - B(x,y')
-   Ey = A(x,y') - A(x,y) + A(x',y') - A(x',y) + B(x,y') - B(x,y) + B(x',y') - B(x',y)
-   Et = B(x,y) - A(x,y) + B(x',y) - A(x',y) + B(x,y') - A(x,y') + B(x',y') - A(x',y')
+   Gx = A(x',y) - A(x,y) + A(x',y') - A(x,y') + B(x',y) - B(x,y) + B(x',y') - B(x,y')
+   Gy = A(x,y') - A(x,y) + A(x',y') - A(x',y) + B(x,y') - B(x,y) + B(x',y') - B(x',y)
+   Gt = B(x,y) - A(x,y) + B(x',y) - A(x',y) + B(x,y') - A(x,y') + B(x',y') - A(x',y')
+   Ex = sat(rnd(Gx, 6), 13)     Ey = sat(rnd(Gy, 6), 13)     Et = sat(rnd(Gt, 6), 13)
 
-Each is the Horn-Schunck average of four first differences, scaled by 16
-(4 fractional bits) and exact in 13 signed bits.
+Gx, Gy and Gt are exact in 19 signed bits (at most 4 * 65535). Ex, Ey and Et
+are the Horn-Schunck averages of four first differences, scaled by 16
+(4 fractional bits), in 13 signed bits at every level. Only a positive sum
+above 262,112 saturates, to 4095.
 
 3.4 Invariant terms
 -------------------
@@ -204,16 +214,22 @@ level l-1, and at level 0 it is the job's output.
 4 Error budget
 ==============
 
+4.1 Widths
+----------
+
 The widths above follow from the ranges listed below. Each narrowing either is
 exact over the full input range or rounds and saturates.
 
 ==============  =====================  ========================================
 Quantity        Width                  Range and reason
 ==============  =====================  ========================================
-J (I2w)         10 unsigned, 2 frac    Two fractional bits keep the warp
-                                       rounding error below the frame noise.
-Ex, Ey, Et      13 signed, 4 frac      Exact: four differences of Q8.2 values,
-                                       at most 4080.
+Pyramid level   16 unsigned, 8 frac    Section 4.2. Level 0 is the 8-bit frame.
+J (I2w)         16 unsigned, 8 frac    Same format as the levels, so the warp
+                                       adds one rounding of 2^-9 grey at most.
+Gx, Gy, Gt      19 signed, 8 frac      Exact: eight Q8.8 terms, at most
+                                       4 * 65535.
+Ex, Ey, Et      13 signed, 4 frac      Rounded from Gx, Gy, Gt by 6 bits and
+                                       saturated (section 4.3).
 C               23 signed, 5 frac      Covers 128*Et - Ex*wu - Ey*wv at full
                                        flow range (+-130815 grey) without
                                        saturation.
@@ -229,7 +245,40 @@ cu, cv          20 signed, 11 frac     Saturates only where u' saturates.
 u, v            16 signed, 7 frac      Storage format.
 ==============  =====================  ========================================
 
+4.2 Pyramid storage
+-------------------
+
+With 8-bit pyramid levels the maximum endpoint error against float64 was 0.56
+to 1.08 px on the four fixed scenes, against a 0.25 px limit, while the mean
+was 0.009 px. The pixels over the limit lay within 8 px of the frame border.
+There the warp samples clamped texels, the brightness constraint is poorly
+conditioned, and the rounding of a level by up to half a grey level moves the
+coarse flow by several tenths of a pixel, which the finer levels then inherit.
+
+The level format was chosen by running the model on the fixed scenes with the
+levels stored in Q8.F for F from 4 to 8, each with two gradient paths: the
+samples rounded to Q8.2 before the difference sums, or the differences formed
+on the full samples and rounded once after the sum (section 3.3). Rounding
+the samples first left a maximum of 0.18 to 0.59 px, because it restores most
+of the storage error. Rounding after the sum met the limit from F = 6 and left
+a maximum under 0.15 px at F = 8, where the sample is exactly 16 bits and
+level 1 is exact. Q8.8 was chosen, and level 0 and J take the same format so
+that the warp and gradient datapaths are the same at every level.
+
+4.3 Gradient format at every level
+----------------------------------
+
+Exact gradients of Q8.F samples need 11+F bits, 19 at F = 8. Kept whole, they
+would grow the invariant record past 64 bits, make ``Ex * ub`` wider than one
+16x16 multiply, and change the meaning of ALPHA2 with the level. Ex, Ey and Et
+are therefore rounded to the 13-bit format with 4 fractional bits that 8-bit
+samples gave. At level 0 the rounding drops only the fraction of J, and the
+record, the multiplies and the units of ALPHA2 are the same at every level.
+
+4.4 Measured accuracy
+---------------------
+
 The accuracy of the integer model against a float64 model of the same
-algorithm is measured by ``make test`` on the scene set of the verification
-plan. The float64 model builds its own pyramid from the frames without
-rounding, so the budget includes the 8-bit storage of the pyramid levels.
+algorithm is measured by ``make test`` (``model_accuracy``) on the scene set
+of the verification plan. The float64 model builds its own pyramid from the
+frames without rounding, so the figures include the storage of the levels.

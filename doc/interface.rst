@@ -250,8 +250,11 @@ reset                                         see section 6
 5.1 Images and flow
 -------------------
 
-Images are 8-bit luma, one byte a pixel, row-major, each row starting at
-``base + y * stride``. A flow word is 32 bits, u in bits 15:0 and v in bits
+Frames (level 0) are 8-bit luma, one byte a pixel, row-major, each row
+starting at ``base + y * stride``. Pyramid levels 1 and up are stored as
+16-bit little-endian samples, unsigned with 8 fractional bits (Q8.8), two bytes
+a pixel. Software must allocate each pyramid buffer with the size given in
+section 5.2. A flow word is 32 bits, u in bits 15:0 and v in bits
 31:16, each signed with 7 fractional bits. Flow rows start at
 ``base + y * stride`` as well. Invariant records are 64 bits (see the
 algorithm document, section 3.4).
@@ -266,7 +269,7 @@ pyramid and work buffers is listed below.
 =============  =============================  ==================================
 Buffer         Region                         Offset, stride and size
 =============  =============================  ==================================
-pyramid        level l, 1 <= l < PYR_LEVELS   stride ``R16(W_l)``, size stride *
+pyramid        level l, 1 <= l < PYR_LEVELS   stride ``R16(2 W_l)``, size stride *
                                               ``H_l``, levels packed in order
                                               from offset 0
 work           invariant records              offset 0, stride ``R16(8 W_0)``,
@@ -278,8 +281,11 @@ work           flow of level l >= 1           stride ``R16(4 W_l)``, size stride
 =============  =============================  ==================================
 
 The prev and new frame buffers span ``stride * H`` bytes from their base, and
-the output flow buffer ``FLOW_STRIDE * H``. The pyramid buffers span the sum of
-their levels, the work buffer its records and flow levels. A pyramid-only
+the output flow buffer ``FLOW_STRIDE * H``. Each pyramid buffer spans the sum
+of its levels, ``R16(2 W_1) H_1 + ... + R16(2 W_(L-1)) H_(L-1)`` bytes for
+PYR_LEVELS = L, which is zero for L = 1. At 1280x800 and three levels it is
+512,000 + 128,000 = 640,000 bytes. The work buffer spans its records and
+flow levels. A pyramid-only
 descriptor uses no work buffer.
 
 5.3 Windows

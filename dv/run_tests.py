@@ -20,7 +20,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
-BUILD = ROOT / "build"
+BUILD = pathlib.Path(os.environ.get("SGOF_BUILD", ROOT / "build")).resolve()
 
 
 def parse_list(path):
@@ -76,6 +76,10 @@ def build(key, test, jobs, opt):
     return key, ok, time.time() - start, log
 
 
+def initial_seed(name):
+    return int(hashlib.sha1(name.encode()).hexdigest()[:7], 16) + 1
+
+
 def run(test, key, timeout):
     name = test["name"]
     out = BUILD / "run" / name
@@ -96,7 +100,8 @@ def run(test, key, timeout):
                     log.write_text(result.stdout)
                     return name, False, time.time() - start, log, "case generation failed"
                 cmd.append(f"+case_dir={case}")
-            cmd.append("+verilator+seed+1")
+            # Random initial state of every register and RAM, seeded by the test name
+            cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{initial_seed(name)}"]
         result = subprocess.run(cmd, cwd=ROOT if "py" in test else out, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:

@@ -110,4 +110,22 @@
 #define SGOF_MAX_ITERS          64u
 #define SGOF_ALIGN              16u
 
+// -----------------------------------------------------------------------------
+// Buffer sizes
+// -----------------------------------------------------------------------------
+// Pyramid levels 1 and up hold 16-bit Q8.8 samples, rows padded to 16 bytes
+#define SGOF_R16(n)             ((((uint32_t)(n)) + 15u) & ~15u)
+#define SGOF_LEVEL_DIM(n, l)    ((((uint32_t)(n)) + (1u << (l)) - 1u) >> (l))
+#define SGOF_PYR_LEVEL_BYTES(width, height, l) \
+  (SGOF_R16(2u * SGOF_LEVEL_DIM(width, l)) * SGOF_LEVEL_DIM(height, l))
+
+static inline uint32_t sgof_pyramid_bytes(uint32_t width, uint32_t height, uint32_t levels)
+{
+  uint32_t total = 0u;
+  for (uint32_t level = 1u; level < levels; level++) {
+    total += SGOF_PYR_LEVEL_BYTES(width, height, level);
+  }
+  return total;
+}
+
 #endif

@@ -24,12 +24,14 @@ package sgof_pkg;
   // Datapath formats
   // ---------------------------------------------------------------------------
   localparam int unsigned PixW       = 8;
+  localparam int unsigned SampleW    = 16;  // unsigned Q8.8 pyramid sample
+  localparam int unsigned SampleFrac = 8;
   localparam int unsigned FlowW      = 16;  // signed, 7 fractional bits
   localparam int unsigned FlowFrac   = 7;
   localparam int unsigned FlowWordW  = 2 * FlowW;
   localparam int unsigned GuardBits  = 4;  // stage-internal flow guard bits
-  localparam int unsigned I2wW       = 10;  // unsigned, 2 fractional bits
-  localparam int unsigned I2wFrac    = 2;
+  localparam int unsigned I2wW       = SampleW;  // unsigned Q8.8
+  localparam int unsigned I2wFrac    = SampleFrac;
   localparam int unsigned GradW      = 13;  // Ex, Ey, Et: signed, 4 fractional bits
   localparam int unsigned GradFrac   = 4;
   localparam int unsigned ConstW     = 23;  // C: signed, 5 fractional bits
@@ -44,6 +46,7 @@ package sgof_pkg;
   localparam int unsigned MaxIters   = 64;
   localparam int unsigned FracW      = 7;  // bilinear fractions
 
+  typedef logic [SampleW-1:0] sample_t;
   typedef logic signed [FlowW-1:0] flow_t;
   typedef logic signed [GradW-1:0] grad_t;
   typedef logic signed [ConstW-1:0] const_t;
@@ -98,10 +101,12 @@ package sgof_pkg;
   localparam logic [AxiIdW-1:0] FillArId = 4'd2;
   localparam logic [AxiIdW-1:0] WriteId  = 4'd0;
 
+  // Element size, log2 of its bytes
   typedef enum logic [1:0] {
     Elem1 = 2'd0,
-    Elem4 = 2'd1,
-    Elem8 = 2'd2
+    Elem2 = 2'd1,
+    Elem4 = 2'd2,
+    Elem8 = 2'd3
   } elem_size_e;
 
   typedef struct packed {

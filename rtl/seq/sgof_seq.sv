@@ -145,12 +145,12 @@ module sgof_seq
     end else begin
       area.base   = pyr_base;
       area.offset = pyr_offset[level];
-      area.stride = round16((DimW + 4)'(level_width[level]));
+      area.stride = round16((DimW + 4)'({level_width[level], 1'b0}));
       area.size   = (AddrW + 1)'(pyr_size[level]);
     end
     area.row_len = level_width[level];
     area.rows    = level_height[level];
-    area.esize   = Elem1;
+    area.esize   = (level == '0) ? Elem1 : Elem2;
     return area;
   endfunction
 

@@ -159,7 +159,7 @@ module sgof_seq_geom
   always_comb begin
     case (kind_q)
       KindRecords: width_times = {1'b0, level_width_q[step_level], 3'b000};
-      KindPyramid: width_times = (DimW + 4)'(level_width_q[step_level]);
+      KindPyramid: width_times = (DimW + 4)'({level_width_q[step_level], 1'b0});
       default:     width_times = (DimW + 4)'({level_width_q[step_level], 2'b00});
     endcase
 

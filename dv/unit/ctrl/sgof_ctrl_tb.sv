@@ -179,7 +179,7 @@ module sgof_ctrl_tb
   function automatic longint pyr_off(desc_t d, int level);
     /* verilator no_inline_task */
     longint sum = 0;
-    for (int k = 1; k < level; k++) sum += r16(lw(d, k)) * lh(d, k);
+    for (int k = 1; k < level; k++) sum += r16(2 * lw(d, k)) * lh(d, k);
     return sum;
   endfunction
 
@@ -215,16 +215,10 @@ module sgof_ctrl_tb
         (is_new ? longint'(d.new_pyr_base) : longint'(d.prev_pyr_base)) + pyr_off(
             d, level
         ),
-        r16(
-            lw(d, level)
-        ),
-        lw(
-            d, level
-        ),
-        lh(
-            d, level
-        ),
-        Elem1
+        r16(2 * lw(d, level)),
+        lw(d, level),
+        lh(d, level),
+        Elem2
     );
   endfunction
 
