@@ -93,6 +93,7 @@ package sgof_pkg;
   localparam int unsigned NumWrCh     = 3;
   localparam int unsigned MaxRdOut    = 8;
   localparam int unsigned MaxWrOut    = 8;
+  localparam int unsigned MaxFillOut  = 32;  // fill bursts, beside the channel reads
   localparam int unsigned WrCredits   = 256;  // elements per write channel buffer
   localparam int unsigned CreditW     = 9;
   localparam int unsigned LineBytes   = 64;
