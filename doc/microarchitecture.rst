@@ -172,8 +172,10 @@ buffered coarse rows, adds it to the pixel position, splits the result into
 texel indices and fractions and clamps the four indices (algorithm document,
 sections 3.1 and 3.2).
 
-The cache holds lines of 64 pixels of one I2 row. It is direct-mapped, with
-the set taken from the row modulo 8 and the line's column index. The data RAM
+The cache holds lines of 64 bytes of one I2 row: 64 texels at level 0, where
+a texel is one byte read as 256 times its value, and 32 texels of 16-bit Q8.8
+at levels 1 and up. It is direct-mapped, with the set taken from the row
+modulo 8 and the line's column index. The data RAM
 has four banks by row parity and 16-byte word parity, so the 2x2 texels of a
 pixel are read in one clock. A tag stage checks up to four lines per pixel,
 issues fills for misses in order and pushes the request into a latency FIFO

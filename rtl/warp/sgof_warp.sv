@@ -16,7 +16,7 @@ module sgof_warp
           sgof_warp_if.src   out
 );
 
-  localparam int unsigned NumLines = (MAX_WIDTH + 63) / 64;
+  localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
   localparam int unsigned LineIdxW = (NumLines > 1) ? $clog2(NumLines) : 1;
   localparam int unsigned BankAddrW = SlotW - 1 + LineIdxW + 1;
 
@@ -26,6 +26,7 @@ module sgof_warp
   logic             active;
   logic             clear;
   logic             has_coarse;
+  logic             wide;
   logic [ DimW-1:0] width_last;
   logic [ DimW-1:0] height_last;
   logic [ DimW-1:0] coarse_width_last;
@@ -46,6 +47,7 @@ module sgof_warp
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       has_coarse         <= 1'b0;
+      wide               <= 1'b0;
       width_last         <= '0;
       height_last        <= '0;
       coarse_width_last  <= '0;
@@ -54,6 +56,7 @@ module sgof_warp
       i2_stride          <= '0;
     end else if (pass.start) begin
       has_coarse         <= pass.cfg.has_coarse;
+      wide               <= (pass.cfg.level != '0);
       width_last         <= pass.cfg.width - DimW'(1);
       height_last        <= pass.cfg.height - DimW'(1);
       coarse_width_last  <= pass.cfg.coarse_width - DimW'(1);
@@ -129,6 +132,7 @@ module sgof_warp
       .rst_ni        (rst_ni),
       .clear_i       (clear),
       .width_last_i  (width_last),
+      .wide_i        (wide),
       .in_valid_i    (pos_valid),
       .in_ready_o    (pos_ready),
       .in_pos_i      (pos),

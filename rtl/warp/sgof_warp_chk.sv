@@ -16,6 +16,7 @@ module sgof_warp_chk
     input pass_cfg_t                    pass_cfg,
     input logic                         active,
     input logic                         has_coarse,
+    input logic                         wide,
     input logic         [     DimW-1:0] width_last,
     input logic         [     DimW-1:0] height_last,
     input logic         [     DimW-1:0] coarse_width_last,
@@ -49,7 +50,7 @@ module sgof_warp_chk
     input warp_sample_t                 out_sample
 );
 
-  localparam int unsigned NumLines = (MAX_WIDTH + 63) / 64;
+  localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
   localparam int unsigned RingDepth = 256;
 
   // ===========================================================================
@@ -106,8 +107,8 @@ module sgof_warp_chk
     pos_row[1]  = pos.ya;
     pos_row[2]  = pos_yb;
     pos_row[3]  = pos_yb;
-    pos_line[0] = int'(pos.xa) / 64;
-    pos_line[1] = int'(pos_xb) / 64;
+    pos_line[0] = (int'(pos.xa) << wide) / 64;
+    pos_line[1] = (int'(pos_xb) << wide) / 64;
     pos_line[2] = pos_line[0];
     pos_line[3] = pos_line[1];
     pos_used[0] = 1'b1;
@@ -219,15 +220,17 @@ module sgof_warp_chk
   int unsigned fill_row;
   int unsigned fill_col;
   int unsigned fill_bytes;
+  int unsigned row_bytes;
 
   always_comb begin
     fill_offset = fill_req_addr - i2_base;
     fill_row = (i2_stride != 0) ? fill_offset / i2_stride : 0;
     fill_col = (i2_stride != 0) ? fill_offset % i2_stride : 0;
-    fill_bytes = (int'(width_last) + 1 - fill_col < 64) ? int'(width_last) + 1 - fill_col : 64;
+    row_bytes = (int'(width_last) + 1) << wide;
+    fill_bytes = (row_bytes - fill_col < 64) ? row_bytes - fill_col : 64;
     fill_req_inside = (fill_req_addr[3:0] == 4'd0) && (fill_req_addr >= i2_base)
                    && (fill_row <= int'(height_last)) && (fill_col % 64 == 0)
-                   && (fill_col <= int'(width_last))
+                   && (fill_col < row_bytes)
                    && (int'(fill_req_beats) == (fill_bytes + 15) / 16);
     fill_rsp_last_expected = (rsp_beat + 1 == int'(fill_ring_beats[fill_head%RingDepth]));
   end
@@ -354,6 +357,7 @@ bind sgof_warp sgof_warp_chk #(
     .pass_cfg          (pass.cfg),
     .active            (active),
     .has_coarse        (has_coarse),
+    .wide              (wide),
     .width_last        (width_last),
     .height_last       (height_last),
     .coarse_width_last (coarse_width_last),

@@ -7,7 +7,7 @@ module sgof_warp_data
   import sgof_warp_pkg::*;
 #(
     parameter  int unsigned MAX_WIDTH = DefaultMaxWidth,
-    localparam int unsigned NumLines  = (MAX_WIDTH + 63) / 64,
+    localparam int unsigned NumLines  = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64,
     localparam int unsigned LineIdxW  = (NumLines > 1) ? $clog2(NumLines) : 1,
     localparam int unsigned BankAddrW = SlotW - 1 + LineIdxW + 1
 ) (
@@ -161,6 +161,7 @@ module sgof_warp_data
   // Stage 1: bank words arrive
   logic                   s1_row_a;
   logic                   s1_row_b;
+  logic                   s1_wide;
   logic       [      4:0] s1_xa;
   logic       [      4:0] s1_xb;
   logic       [FracW-1:0] s1_fx;
@@ -171,6 +172,7 @@ module sgof_warp_data
     if (retire) begin
       s1_row_a <= head.ya_slot[0];
       s1_row_b <= head.yb_slot[0];
+      s1_wide  <= head.wide;
       s1_xa    <= head.xa[4:0];
       s1_xb    <= head.xb[4:0];
       s1_fx    <= head.fx;
@@ -179,12 +181,17 @@ module sgof_warp_data
     end
   end
 
-  function automatic logic [PixW-1:0] texel(input logic [AxiDataW-1:0] word, input logic [3:0] byte_index);
-    return word[byte_index*PixW+:PixW];
+  // Level 0 bytes are read as 256 * byte
+  function automatic sample_t texel(input logic [AxiDataW-1:0] word, input logic [3:0] byte_index,
+                                    input logic wide);
+    if (wide) begin
+      return word[byte_index[3:1]*SampleW+:SampleW];
+    end
+    return {word[byte_index*PixW+:PixW], PixW'(0)};
   endfunction
 
   // Stage 2: texels and complementary fractions
-  logic       [PixW-1:0] s2_texel[4];
+  sample_t                s2_texel[4];
   logic       [ FracW:0] s2_fx;
   logic       [ FracW:0] s2_fy;
   logic       [ FracW:0] s2_gx;
@@ -193,10 +200,10 @@ module sgof_warp_data
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[0]) begin
-      s2_texel[0] <= texel(bank_rdata[{s1_row_a, s1_xa[4]}], s1_xa[3:0]);
-      s2_texel[1] <= texel(bank_rdata[{s1_row_a, s1_xb[4]}], s1_xb[3:0]);
-      s2_texel[2] <= texel(bank_rdata[{s1_row_b, s1_xa[4]}], s1_xa[3:0]);
-      s2_texel[3] <= texel(bank_rdata[{s1_row_b, s1_xb[4]}], s1_xb[3:0]);
+      s2_texel[0] <= texel(bank_rdata[{s1_row_a, s1_xa[4]}], s1_xa[3:0], s1_wide);
+      s2_texel[1] <= texel(bank_rdata[{s1_row_a, s1_xb[4]}], s1_xb[3:0], s1_wide);
+      s2_texel[2] <= texel(bank_rdata[{s1_row_b, s1_xa[4]}], s1_xa[3:0], s1_wide);
+      s2_texel[3] <= texel(bank_rdata[{s1_row_b, s1_xb[4]}], s1_xb[3:0], s1_wide);
       s2_fx       <= {1'b0, s1_fx};
       s2_fy       <= {1'b0, s1_fy};
       s2_gx       <= (FracW + 1)'(128) - {1'b0, s1_fx};
@@ -206,7 +213,7 @@ module sgof_warp_data
   end
 
   // Stage 3: weights
-  logic       [   PixW-1:0] s3_texel [4];
+  sample_t                  s3_texel [4];
   logic       [WeightW-1:0] s3_weight[4];
   flow_word_t               s3_w;
 
@@ -247,12 +254,12 @@ module sgof_warp_data
     end
   end
 
-  // J = (P + 2048) >> 12
+  // J = (P + 8192) >> 14
   logic         [SumOutW:0] total;
   warp_sample_t             result;
 
-  assign total      = (SumOutW + 1)'(s5_sum_a) + (SumOutW + 1)'(s5_sum_b) + (SumOutW + 1)'(2048);
-  assign result.i2w = I2wW'(total >> 12);
+  assign total      = (SumOutW + 1)'(s5_sum_a) + (SumOutW + 1)'(s5_sum_b) + (SumOutW + 1)'(8192);
+  assign result.i2w = I2wW'(total >> 14);
   assign result.w   = s5_w;
 
   // ---------------------------------------------------------------------------

@@ -7,7 +7,7 @@ module sgof_warp_fill
   import sgof_warp_pkg::*;
 #(
     parameter  int unsigned MAX_WIDTH = DefaultMaxWidth,
-    localparam int unsigned NumLines  = (MAX_WIDTH + 63) / 64,
+    localparam int unsigned NumLines  = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64,
     localparam int unsigned LineIdxW  = (NumLines > 1) ? $clog2(NumLines) : 1,
     localparam int unsigned BankAddrW = SlotW - 1 + LineIdxW + 1
 ) (

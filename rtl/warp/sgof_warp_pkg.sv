@@ -11,9 +11,10 @@ package sgof_warp_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned SlotW = 3;  // row slot = row mod 8
   localparam int unsigned Slots = 1 << SlotW;
-  localparam int unsigned LineShift = 6;  // 64-pixel lines
+  localparam int unsigned LineShift = 6;  // 64-byte lines
   localparam int unsigned WordShift = 4;  // 16-byte words
-  localparam int unsigned LineColW = DimW - LineShift;
+  localparam int unsigned ByteW = DimW + 1;  // byte column of a texel in its row
+  localparam int unsigned LineColW = ByteW - LineShift;
   localparam int unsigned NumBanks = 4;  // row parity x word parity
   localparam int unsigned BankSelW = 2;
 
@@ -35,7 +36,7 @@ package sgof_warp_pkg;
   localparam int unsigned PosW = DimW + FlowFrac + 2;  // x * 128 + wu
   localparam int unsigned IndexW = PosW - FlowFrac;
   localparam int unsigned WeightW = 2 * FracW + 1;  // up to 128 * 128
-  localparam int unsigned ProductW = WeightW + PixW;
+  localparam int unsigned ProductW = WeightW + SampleW;
 
   // ---------------------------------------------------------------------------
   // Records
@@ -62,10 +63,11 @@ package sgof_warp_pkg;
     flow_word_t          w;
     logic [FracW-1:0]    fy;
     logic [FracW-1:0]    fx;
+    logic                wide;     // 16-bit texels
     logic [SlotW-1:0]    yb_slot;
     logic [SlotW-1:0]    ya_slot;
-    logic [DimW-1:0]     xb;
-    logic [DimW-1:0]     xa;
+    logic [ByteW-1:0]    xb;       // byte columns
+    logic [ByteW-1:0]    xa;
   } warp_req_t;
 
   typedef struct packed {

@@ -12,6 +12,7 @@ module sgof_warp_tag
     input  logic                   rst_ni,
     input  logic                   clear_i,
     input  logic        [DimW-1:0] width_last_i,
+    input  logic                   wide_i,
     input  logic                   in_valid_i,
     output logic                   in_ready_o,
     input  warp_pos_t              in_pos_i,
@@ -24,7 +25,7 @@ module sgof_warp_tag
     input  logic        [SeqW-1:0] retire_count_i
 );
 
-  localparam int unsigned NumLines = (MAX_WIDTH + 63) / 64;
+  localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
   localparam int unsigned Lines = 4;  // two rows x two line columns
   localparam int unsigned LineIdxW = (NumLines > 1) ? $clog2(NumLines) : 1;
 
@@ -50,6 +51,9 @@ module sgof_warp_tag
   // ---------------------------------------------------------------------------
   logic [    DimW-1:0] xb;
   logic [    DimW-1:0] yb;
+  logic [   ByteW-1:0] byte_a;
+  logic [   ByteW-1:0] byte_b;
+  logic [   ByteW-1:0] byte_last;
   logic [LineColW-1:0] line_a;
   logic [LineColW-1:0] line_b;
   logic                two_cols;
@@ -64,8 +68,11 @@ module sgof_warp_tag
 
   assign xb          = in_pos_i.xa + DimW'(in_pos_i.dx);
   assign yb          = in_pos_i.ya + DimW'(in_pos_i.dy);
-  assign line_a      = LineColW'(in_pos_i.xa >> LineShift);
-  assign line_b      = LineColW'(xb >> LineShift);
+  assign byte_a      = wide_i ? {in_pos_i.xa, 1'b0} : {1'b0, in_pos_i.xa};
+  assign byte_b      = wide_i ? {xb, 1'b0} : {1'b0, xb};
+  assign byte_last   = wide_i ? {width_last_i, 1'b1} : {1'b0, width_last_i};
+  assign line_a      = LineColW'(byte_a >> LineShift);
+  assign line_b      = LineColW'(byte_b >> LineShift);
   assign two_cols    = (line_a != line_b);
 
   assign line_row[0] = in_pos_i.ya;
@@ -121,12 +128,12 @@ module sgof_warp_tag
   assign req_push_o = in_valid_i && req_room_i && (!any_miss || (issue_fill && !more_misses));
   assign in_ready_o = req_push_o;
 
-  // Beats stop at the row end: ceil(min(64, W - 64 line) / 16)
+  // Beats stop at the row end
   assign fill_push_o = issue_fill;
   assign fill_entry_o.row = line_row[fill_line];
   assign fill_entry_o.line = line_col[fill_line];
-  assign fill_entry_o.beats = (line_col[fill_line] == LineColW'(width_last_i >> LineShift))
-                            ? 3'({1'b0, width_last_i[5:4]} + 3'd1) : 3'd4;
+  assign fill_entry_o.beats = (line_col[fill_line] == LineColW'(byte_last >> LineShift))
+                            ? 3'({1'b0, byte_last[5:4]} + 3'd1) : 3'd4;
 
   // ---------------------------------------------------------------------------
   // Request record
@@ -135,10 +142,11 @@ module sgof_warp_tag
   assign req_o.w = in_pos_i.w;
   assign req_o.fy = in_pos_i.fy;
   assign req_o.fx = in_pos_i.fx;
+  assign req_o.wide = wide_i;
   assign req_o.yb_slot = yb[SlotW-1:0];
   assign req_o.ya_slot = in_pos_i.ya[SlotW-1:0];
-  assign req_o.xb = xb;
-  assign req_o.xa = in_pos_i.xa;
+  assign req_o.xb = byte_b;
+  assign req_o.xa = byte_a;
 
   // ---------------------------------------------------------------------------
   // Counters and tag updates

@@ -42,6 +42,7 @@ module tb_sgof_warp
   string       seed_name;
   int unsigned width;
   int unsigned height;
+  int unsigned level;
   int unsigned latency;
   int unsigned gap_pct;
   int unsigned stall_pct;
@@ -83,7 +84,9 @@ module tb_sgof_warp
   int unsigned  coarse_height;
   int unsigned  stride;
   bit           has_coarse;
+  bit           wide;
   byte unsigned image         [];
+  int unsigned  samples       [];
   int           coarse_u      [];
   int           coarse_v      [];
   int           expect_j      [];
@@ -103,7 +106,7 @@ module tb_sgof_warp
   endfunction
 
   function automatic int pixel(int x, int y);
-    return int'(image[y*stride+x]);
+    return int'(samples[y*scene_width+x]);
   endfunction
 
   // Initial flow by the upsampling rule and the warped sample by the bilinear
@@ -141,7 +144,7 @@ module tb_sgof_warp
         yb = clamp(iy + 1, 0, scene_height - 1);
         sum = (128 - fx) * (128 - fy) * pixel(xa, ya) + fx * (128 - fy) * pixel(xb, ya) +
             (128 - fx) * fy * pixel(xa, yb) + fx * fy * pixel(xb, yb);
-        expect_j[y*scene_width+x] = (sum + 2048) >>> 12;
+        expect_j[y*scene_width+x] = (sum + 8192) >>> 14;
         expect_u[y*scene_width+x] = wu;
         expect_v[y*scene_width+x] = wv;
       end
@@ -165,11 +168,23 @@ module tb_sgof_warp
     scene_height  = scene_h;
     coarse_width  = (scene_w + 1) / 2;
     coarse_height = (scene_h + 1) / 2;
-    stride        = ((scene_w + 15) / 16) * 16 + 32;
+    wide          = (level != 0);
+    stride        = (((scene_w << wide) + 15) / 16) * 16 + 32;
     has_coarse    = (kind != FlowNone);
     image         = new[stride * scene_h];
+    samples       = new[scene_w * scene_h];
     for (int i = 0; i < int'(stride * scene_h); i++) begin
       image[i] = byte'(rand32());
+    end
+    // Level 0 is read as 256 * byte, levels 1 and up hold Q8.8 samples
+    for (int y = 0; y < int'(scene_h); y++) begin
+      for (int x = 0; x < int'(scene_w); x++) begin
+        if (wide) begin
+          samples[y*scene_w+x] = int'(image[y*stride+2*x]) + 256 * int'(image[y*stride+2*x+1]);
+        end else begin
+          samples[y*scene_w+x] = 256 * int'(image[y*stride+x]);
+        end
+      end
     end
     coarse_u = new[coarse_width * coarse_height];
     coarse_v = new[coarse_width * coarse_height];
@@ -356,7 +371,7 @@ module tb_sgof_warp
   task automatic start_pass(pass_kind_e kind);
     @(posedge clk);
     pass.cfg.kind          <= kind;
-    pass.cfg.level         <= '0;
+    pass.cfg.level         <= LevelW'(level);
     pass.cfg.width         <= DimW'(scene_width);
     pass.cfg.height        <= DimW'(scene_height);
     pass.cfg.has_coarse    <= has_coarse;
@@ -441,6 +456,7 @@ module tb_sgof_warp
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "warp_texture";
     if (!$value$plusargs("width=%d", width)) width = 64;
     if (!$value$plusargs("height=%d", height)) height = 32;
+    if (!$value$plusargs("level=%d", level)) level = 0;
     if (!$value$plusargs("latency=%d", latency)) latency = 20;
     if (!$value$plusargs("gaps=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
