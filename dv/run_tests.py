@@ -4,9 +4,12 @@
 # =============================================================================
 """Runs the tests named in tests.txt files.
 
-A line is `<name> <top> [-GParam=value ...] [+plusarg ...] [gen=<args>]`, or
-`<name> py <script> [args ...]` for a Python check. Tests named in
-dv/known_issues.txt run and are reported, but do not fail the run.
+A line is `<name> <top> [-GParam=value ...] [+plusarg ...] [gen=<args>]
+[post=<args>]`, or `<name> py <script> [args ...]` for a Python check. After a
+passing simulation, post= runs dv/model/flow_error.py on the case and on the
+flow file named by +flow_dump, with the given arguments, and its exit code
+decides the test. Tests named in dv/known_issues.txt run and are reported, but
+do not fail the run.
 """
 
 import argparse
@@ -31,7 +34,7 @@ def parse_list(path):
         if not line or line.startswith("#"):
             continue
         tokens = shlex.split(line)
-        test = {"name": tokens[0], "folder": folder, "params": [], "plusargs": [], "gen": None}
+        test = {"name": tokens[0], "folder": folder, "params": [], "plusargs": [], "gen": None, "post": None}
         if tokens[1] == "py":
             test["py"] = tokens[2:]
         else:
@@ -43,8 +46,15 @@ def parse_list(path):
                     test["plusargs"].append(token)
                 elif token.startswith("gen="):
                     test["gen"] = token[4:].split(",")
+                elif token.startswith("post="):
+                    test["post"] = [item for item in token[5:].split(",") if item]
                 else:
                     raise SystemExit(f"{path}: cannot parse token {token!r}")
+            if test["post"] is not None:
+                dumps = [arg for arg in test["plusargs"] if arg.startswith("+flow_dump=")]
+                if test["gen"] is None or len(dumps) != 1:
+                    raise SystemExit(f"{path}: {tokens[0]}: post= needs gen= and one +flow_dump=<file>")
+                test["flow_dump"] = dumps[0][len("+flow_dump="):]
         tests.append(test)
     return tests
 
@@ -100,6 +110,8 @@ def run(test, key, timeout):
                     log.write_text(result.stdout)
                     return name, False, time.time() - start, log, "case generation failed"
                 cmd.append(f"+case_dir={case}")
+            if test.get("flow_dump"):
+                (out / test["flow_dump"]).unlink(missing_ok=True)
             # Random initial state of every register and RAM, seeded by the test name
             cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{initial_seed(name)}"]
         result = subprocess.run(cmd, cwd=ROOT if "py" in test else out, stdout=subprocess.PIPE,
@@ -114,7 +126,32 @@ def run(test, key, timeout):
         lines = result.stdout.splitlines()
         ok = (result.returncode == 0 and "TB PASS" in lines
               and not any(line.startswith(("%Error", "%Fatal")) for line in lines))
+    if ok and test.get("post") is not None:
+        return post_step(test, out, log, start, timeout)
     return name, ok, time.time() - start, log, "" if ok else f"exit {result.returncode}"
+
+
+# Endpoint error of the flow the engine wrote, against the float64 model
+def post_step(test, out, log, start, timeout):
+    name = test["name"]
+    script = ROOT / "dv/model/flow_error.py"
+    if not script.exists():
+        with log.open("a") as handle:
+            handle.write(f"post: {script.relative_to(ROOT)} is missing\n")
+        return name, False, time.time() - start, log, "post step missing"
+    cmd = [sys.executable, str(script), "--case", str(out / "case"), "--flow", str(out / test["flow_dump"])]
+    cmd += test["post"]
+    try:
+        result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        with log.open("a") as handle:
+            handle.write("post: wall-clock time-out\n")
+        return name, False, time.time() - start, log, "post step wall-clock time-out"
+    with log.open("a") as handle:
+        handle.write(f"post: {' '.join(cmd[1:])}\n{result.stdout}post: exit {result.returncode}\n")
+    ok = result.returncode == 0
+    return name, ok, time.time() - start, log, "" if ok else f"post step exit {result.returncode}"
 
 
 def main():

@@ -27,9 +27,9 @@ module sgof_apb_bfm (
   localparam int ExpectAny   = 2;
 
   int unsigned idle_cycles = 0;
-  bit          last_error;
-  logic [31:0] last_rdata;
-  int unsigned transfers;
+  bit          last_error = 1'b0;
+  logic [31:0] last_rdata = '0;
+  int unsigned transfers = 0;
 
   initial begin
     psel_o    = 1'b0;

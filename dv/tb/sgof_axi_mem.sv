@@ -140,53 +140,56 @@ module sgof_axi_mem
   // State and statistics, written here only
   // ===========================================================================
 
-  longint unsigned cycle;
-  longint unsigned serial_next;
+  // Explicit start values, because the simulations start from a random state
+  longint unsigned cycle = 0;
+  longint unsigned serial_next = 0;
   burst_t          rd_q[$];
   burst_t          aw_q[$];
   wbeat_t          w_q[$];
   burst_t          b_q[$];
 
-  longint unsigned rd_beats;
-  longint unsigned wr_beats;
-  longint unsigned rd_bursts;
-  longint unsigned wr_bursts;
-  longint unsigned wr_strobe_bytes;
-  longint unsigned rd_beats_id[4];
-  longint unsigned handshakes;
-  longint unsigned valid_cycles;
-  longint unsigned last_addr_cycle;
+  longint unsigned rd_beats = 0;
+  longint unsigned wr_beats = 0;
+  longint unsigned rd_bursts = 0;
+  longint unsigned wr_bursts = 0;
+  longint unsigned wr_strobe_bytes = 0;
+  longint unsigned rd_beats_id[4] = '{default: 0};
+  longint unsigned handshakes = 0;
+  longint unsigned valid_cycles = 0;
+  longint unsigned last_addr_cycle = 0;
+  longint unsigned last_activity_cycle = 0;
 
-  int unsigned     inj_r_seen_arm;
-  int unsigned     inj_r_count;
-  bit              inj_r_fired;
-  logic [32:0]     inj_r_addr;
-  longint unsigned inj_r_serial;
-  longint unsigned inj_r_cycle;
-  int unsigned     inj_b_seen_arm;
-  int unsigned     inj_b_count;
-  bit              inj_b_fired;
-  logic [32:0]     inj_b_addr;
-  longint unsigned inj_b_serial;
-  longint unsigned inj_b_cycle;
-  longint unsigned quiet_from_int;
+  int unsigned     inj_r_seen_arm = 0;
+  int unsigned     inj_r_count = 0;
+  bit              inj_r_fired = 1'b0;
+  logic [32:0]     inj_r_addr = '0;
+  longint unsigned inj_r_serial = 0;
+  longint unsigned inj_r_cycle = 0;
+  int unsigned     inj_b_seen_arm = 0;
+  int unsigned     inj_b_count = 0;
+  bit              inj_b_fired = 1'b0;
+  logic [32:0]     inj_b_addr = '0;
+  longint unsigned inj_b_serial = 0;
+  longint unsigned inj_b_cycle = 0;
+  longint unsigned quiet_from_int = 0;
 
-  longint unsigned r_serial;
-  logic [31:0]     rng_aw;
-  logic [31:0]     rng_w;
-  logic [31:0]     rng_ar;
-  logic [31:0]     rng_r;
-  logic [31:0]     rng_b;
+  longint unsigned r_serial = 0;
+  logic [31:0]     rng_aw = '0;
+  logic [31:0]     rng_w = '0;
+  logic [31:0]     rng_ar = '0;
+  logic [31:0]     rng_r = '0;
+  logic [31:0]     rng_b = '0;
 
-  logic            prev_awvalid;
-  logic            prev_awready;
-  logic [63:0]     prev_aw;
-  logic            prev_arvalid;
-  logic            prev_arready;
-  logic [63:0]     prev_ar;
-  logic            prev_wvalid;
-  logic            prev_wready;
-  logic [AxiDataW+AxiStrbW:0] prev_w;
+  logic            prev_awvalid = '0;
+  logic            prev_awready = '0;
+  logic [63:0]     prev_aw = '0;
+  logic            prev_arvalid = '0;
+  logic            prev_arready = '0;
+  logic [63:0]     prev_ar = '0;
+  logic            prev_wvalid = '0;
+  logic            prev_wready = '0;
+  logic [AxiDataW+AxiStrbW:0] prev_w = '0;
+
 
   // ===========================================================================
   // Helpers for the testbench
@@ -468,7 +471,8 @@ module sgof_axi_mem
         rd_q.push_back(b);
         rd_bursts++;
         handshakes++;
-        last_addr_cycle = cycle;
+        last_addr_cycle     = cycle;
+        last_activity_cycle = cycle;
         if (rd_q.size() > MaxRdOut) $fatal(1, "axi ar: %0d read bursts outstanding", rd_q.size());
       end
 
@@ -501,7 +505,8 @@ module sgof_axi_mem
         aw_q.push_back(b);
         wr_bursts++;
         handshakes++;
-        last_addr_cycle = cycle;
+        last_addr_cycle     = cycle;
+        last_activity_cycle = cycle;
         if (aw_q.size() + b_q.size() > MaxWrOut) begin
           $fatal(1, "axi aw: %0d write bursts outstanding", aw_q.size() + b_q.size());
         end
@@ -513,6 +518,7 @@ module sgof_axi_mem
         w.last = wlast_i;
         w_q.push_back(w);
         wr_beats++;
+        last_activity_cycle = cycle;
       end
 
       while (aw_q.size() != 0 && w_q.size() != 0) begin
@@ -557,6 +563,7 @@ module sgof_axi_mem
 
       if (bvalid_o && bready_i) begin
         b = b_q.pop_front();
+        last_activity_cycle = cycle;
         if (trace) $display("axi %0d: B addr 0x%09h resp %0d", cycle, b.addr, b.resp);
         if (b.resp != RespOkay && b.serial == inj_b_serial && inj_b_cycle == 0) begin
           inj_b_cycle    = cycle;
@@ -588,6 +595,7 @@ module sgof_axi_mem
         end
         rd_beats++;
         rd_beats_id[rd_q[pick].id & 3]++;
+        last_activity_cycle = cycle;
         if (rd_q[pick].beat == rd_q[pick].len) begin
           if (trace) $display("axi %0d: R last id %0d addr 0x%09h", cycle, rd_q[pick].id, rd_q[pick].addr);
           rd_q.delete(pick);

@@ -9,6 +9,7 @@ module sgof_tb;
   import sgof_pkg::AxiStrbW;
   import sgof_pkg::BeatBytes;
   import sgof_pkg::MaxBurst;
+  import sgof_pkg::MaxRdOut;
   import sgof_pkg::MaxHeight;
   import sgof_pkg::MinLevelDim;
   import sgof_pkg::MaxLevels;
@@ -81,7 +82,7 @@ module sgof_tb;
   // ===========================================================================
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b0;
 
   always #5 clk = ~clk;
 
@@ -253,16 +254,31 @@ module sgof_tb;
   // Watchdog
   // ===========================================================================
 
-  longint unsigned max_cycles = 2_000_000;
+  // The whole-test limit is sized from the case when no +max_cycles is given.
+  // A job with no bus handshake for stall_cycles ends the run much earlier.
+  longint unsigned max_cycles   = 200_000;
+  longint unsigned stall_cycles = 50_000;
+  bit              jobs_open    = 1'b0;
+  longint unsigned open_cycle   = 0;
+
+  task automatic watchdog_report();
+    $display("watchdog: %0d read and %0d write bursts, %0d read and %0d write beats, last address handshake at cycle %0d",
+             u_mem.rd_bursts, u_mem.wr_bursts, u_mem.rd_beats, u_mem.wr_beats, u_mem.last_addr_cycle);
+    $display("watchdog: %0d reads, %0d writes and %0d W beats outstanding, ARVALID %0b AWVALID %0b WVALID %0b",
+             u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats(), arvalid, awvalid,
+             wvalid);
+  endtask
 
   always @(posedge clk) begin
     if (u_mem.cycle >= max_cycles) begin
-      $display("watchdog: %0d read and %0d write bursts, %0d read and %0d write beats, last address handshake at cycle %0d",
-               u_mem.rd_bursts, u_mem.wr_bursts, u_mem.rd_beats, u_mem.wr_beats, u_mem.last_addr_cycle);
-      $display("watchdog: %0d reads, %0d writes and %0d W beats outstanding, ARVALID %0b AWVALID %0b WVALID %0b",
-               u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats(), arvalid, awvalid,
-               wvalid);
+      watchdog_report();
       $fatal(1, "watchdog: no verdict after %0d cycles", max_cycles);
+    end
+    if (jobs_open && rst_n && u_mem.cycle > open_cycle + stall_cycles &&
+        u_mem.cycle > u_mem.last_activity_cycle + stall_cycles) begin
+      watchdog_report();
+      $fatal(1, "watchdog: a job is queued or active and the bus has been still for %0d cycles (cycle %0d)",
+             stall_cycles, u_mem.cycle);
     end
   end
 
@@ -317,11 +333,18 @@ module sgof_tb;
     return d[DTag][16];
   endfunction
 
+  // Pyramid levels 1 and up hold 16-bit Q8.8 samples
+  localparam int unsigned SampleBytes = 2;
+
+  function automatic int unsigned pyr_row_bytes(desc_t d, int unsigned level);
+    return SampleBytes * level_dim(desc_width(d), level);
+  endfunction
+
   function automatic longint unsigned pyr_offset(desc_t d, int unsigned level);
     longint unsigned offset;
     offset = 0;
     for (int unsigned l = 1; l < level; l++) begin
-      offset += r16(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+      offset += r16(pyr_row_bytes(d, l)) * level_dim(desc_height(d), l);
     end
     return offset;
   endfunction
@@ -339,28 +362,30 @@ module sgof_tb;
   function automatic void i1_region(desc_t d, int unsigned level, output longint unsigned start,
                                     output longint unsigned stride, output int unsigned rows,
                                     output int unsigned row_bytes);
-    rows      = level_dim(desc_height(d), level);
-    row_bytes = level_dim(desc_width(d), level);
+    rows = level_dim(desc_height(d), level);
     if (level == 0) begin
-      start  = d[DPrevBase];
-      stride = d[DPrevStride];
+      start     = d[DPrevBase];
+      stride    = d[DPrevStride];
+      row_bytes = desc_width(d);
     end else begin
-      start  = longint'(d[DPrevPyrBase]) + pyr_offset(d, level);
-      stride = r16(row_bytes);
+      start     = longint'(d[DPrevPyrBase]) + pyr_offset(d, level);
+      row_bytes = pyr_row_bytes(d, level);
+      stride    = r16(row_bytes);
     end
   endfunction
 
   function automatic void new_region(desc_t d, int unsigned level, output longint unsigned start,
                                      output longint unsigned stride, output int unsigned rows,
                                      output int unsigned row_bytes);
-    rows      = level_dim(desc_height(d), level);
-    row_bytes = level_dim(desc_width(d), level);
+    rows = level_dim(desc_height(d), level);
     if (level == 0) begin
-      start  = d[DNewBase];
-      stride = d[DNewStride];
+      start     = d[DNewBase];
+      stride    = d[DNewStride];
+      row_bytes = desc_width(d);
     end else begin
-      start  = longint'(d[DNewPyrBase]) + pyr_offset(d, level);
-      stride = r16(row_bytes);
+      start     = longint'(d[DNewPyrBase]) + pyr_offset(d, level);
+      row_bytes = pyr_row_bytes(d, level);
+      stride    = r16(row_bytes);
     end
   endfunction
 
@@ -614,7 +639,48 @@ module sgof_tb;
     case_jobs = params.exists("jobs") ? param_int("jobs") : 1;
     preload = load_hex({case_dir, "/mem.hex"}, 0, 1'b1);
     $display("case: %s, %0d preload bytes, %0d jobs", case_dir, preload, case_jobs);
+    size_watchdog();
     load_job(0);
+  endtask
+
+  // Generous cycle bound of one job: four clocks a pixel in every pass, four
+  // more in each first pass for cache fills, and a fixed margin per pass.
+  function automatic longint unsigned job_budget(desc_t d);
+    longint unsigned cycles;
+    longint unsigned pixels;
+    int unsigned     passes;
+    cycles = 0;
+    if (PYR_LEVELS > 1) cycles += 4 * longint'(desc_width(d)) * desc_height(d) + 20_000;
+    if (desc_pyramid_only(d) || !desc_valid(d)) return cycles + 20_000;
+    for (int unsigned l = 0; l < PYR_LEVELS; l++) begin
+      pixels = longint'(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+      passes = (level_iters(d, l) + NUM_STAGES - 1) / NUM_STAGES;
+      cycles += 4 * pixels + longint'(passes) * (4 * pixels + (level_dim(desc_width(d), l) + 1) *
+                (NUM_STAGES + 1) + 20 * longint'(u_mem.rd_latency) + 20_000);
+    end
+    return cycles;
+  endfunction
+
+  int unsigned test_runs = 1;
+
+  task automatic size_watchdog();
+    longint unsigned budget;
+    int unsigned     value;
+    int unsigned     slowest;
+    if ($value$plusargs("max_cycles=%d", value)) return;
+    budget = 0;
+    for (int job = 0; job < case_jobs; job++) begin
+      budget += job_budget(load_desc({case_dir, "/desc", job_suffix(job), ".txt"}));
+    end
+
+    // random ready divides the rate
+    slowest = u_mem.arready_pct;
+    if (u_mem.rvalid_pct < slowest) slowest = u_mem.rvalid_pct;
+    if (u_mem.awready_pct < slowest) slowest = u_mem.awready_pct;
+    if (u_mem.wready_pct < slowest) slowest = u_mem.wready_pct;
+    if (slowest < 100) budget = budget * 100 / (slowest > 10 ? slowest : 10);
+    max_cycles = 100_000 + longint'(test_runs) * budget;
+    $display("watchdog: %0d cycles for %0d runs of the case", max_cycles, test_runs);
   endtask
 
   task automatic load_job(int job);
@@ -648,7 +714,7 @@ module sgof_tb;
     longint unsigned n;
     n = 0;
     for (int unsigned l = 1; l < PYR_LEVELS; l++) begin
-      n += longint'(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
+      n += longint'(pyr_row_bytes(d, l)) * level_dim(desc_height(d), l);
     end
     return n;
   endfunction
@@ -667,6 +733,7 @@ module sgof_tb;
 
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input int expect_err = ExpectOkay);
     u_apb.apb_read(addr, data, expect_err);
+    if (addr == RegStatus && data[0] == 1'b0 && data[4:2] == 3'h0) jobs_open = 1'b0;
   endtask
 
   task automatic reg_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, string what);
@@ -698,7 +765,13 @@ module sgof_tb;
   task automatic push(int expect_err = ExpectOkay);
     reg_write(RegCtrl, CtrlPush, expect_err);
     push_cycle = u_mem.cycle;
+    if (!u_apb.last_error) open_jobs();
   endtask
+
+  function automatic void open_jobs();
+    if (!jobs_open) open_cycle = u_mem.cycle;
+    jobs_open = 1'b1;
+  endfunction
 
   task automatic wait_record();
     logic [31:0] data;
@@ -729,6 +802,7 @@ module sgof_tb;
 
   task automatic reset_dut(int cycles = 8);
     rst_n <= 1'b0;
+    jobs_open = 1'b0;
     clocks(cycles);
     rst_n <= 1'b1;
   endtask
@@ -736,6 +810,40 @@ module sgof_tb;
   // ===========================================================================
   // Memory checks
   // ===========================================================================
+
+  // Every stored Q8.8 sample of the new pyramid, as a 16-bit word
+  task automatic compare_pyramid(string what);
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    logic [32:0]     addr;
+    logic [15:0]     got;
+    logic [15:0]     want;
+    longint unsigned errors;
+    longint unsigned total;
+    errors = 0;
+    total  = 0;
+    for (int unsigned l = 1; l < PYR_LEVELS; l++) begin
+      new_region(desc, l, start, stride, rows, row_bytes);
+      for (longint unsigned y = 0; y < rows; y++) begin
+        for (longint unsigned x = 0; x < row_bytes / SampleBytes; x++) begin
+          addr = 33'(start + y * stride + SampleBytes * x);
+          got  = {u_mem.get_byte(addr + 33'd1), u_mem.get_byte(addr)};
+          want = {expect_get(addr + 33'd1), expect_get(addr)};
+          total++;
+          if (got === want) continue;
+          errors++;
+          if (errors <= 12) begin
+            $display("%s: level %0d sample (x %0d, y %0d) at 0x%09h is 0x%04h, expected 0x%04h", what, l, x,
+                     y, addr, got, want);
+          end
+        end
+      end
+    end
+    if (errors != 0) $fatal(1, "%s: %0d of %0d pyramid samples differ", what, errors, total);
+    $display("%s: %0d pyramid samples match", what, total);
+  endtask
 
   task automatic compare_expected(string what);
     longint unsigned     errors;
@@ -768,6 +876,31 @@ module sgof_tb;
     if (total == 0) $fatal(1, "%s: nothing to compare", what);
     if (errors != 0) $fatal(1, "%s: %0d of %0d expected bytes differ", what, errors, total);
     $display("%s: %0d expected bytes match", what, total);
+  endtask
+
+  // Level-0 flow read back from memory, one word a pixel in raster order
+  bit flow_dumped = 1'b0;
+
+  task automatic dump_flow(string what);
+    string           path;
+    int              fd;
+    longint unsigned addr;
+    logic [31:0]     word;
+    if (!$value$plusargs("flow_dump=%s", path)) return;
+    if (pyramid_only || expect_result != ResDone) $fatal(1, "%s: the last job has no flow to dump", what);
+    fd = $fopen(path, "w");
+    if (fd == 0) $fatal(1, "%s: cannot write %s", what, path);
+    for (longint unsigned y = 0; y < desc_height(desc); y++) begin
+      for (longint unsigned x = 0; x < desc_width(desc); x++) begin
+        addr = longint'(desc[DFlowBase]) + y * desc[DFlowStride] + 4 * x;
+        for (int k = 0; k < 4; k++) word[8*k+:8] = u_mem.get_byte(33'(addr + k));
+        $fwrite(fd, "%08h\n", word);
+      end
+    end
+    $fclose(fd);
+    flow_dumped = 1'b1;
+    $display("%s: level-0 flow of %0dx%0d pixels written to %s", what, desc_width(desc), desc_height(desc),
+             path);
   endtask
 
   // Invert the expected bytes so a job that writes nothing cannot pass
@@ -839,7 +972,10 @@ module sgof_tb;
     end
     reg_write(RegIrqStatus, 32'h7);
     reg_expect(RegIrqStatus, 32'h0, 32'h7, what);
-    if (check_memory && expect_result == ResDone) compare_expected(what);
+    if (check_memory && expect_result == ResDone) begin
+      if (PYR_LEVELS > 1) compare_pyramid(what);
+      compare_expected(what);
+    end
   endtask
 
   // ===========================================================================
@@ -919,7 +1055,59 @@ module sgof_tb;
     if ($value$plusargs("report_cycles=%s", name)) begin
       $display("figure: %s %0d target none REPORTED", name, cpl_cycles);
     end
+    if ($value$plusargs("bound_cycles=%s", name)) figure(name, cpl_cycles, small_row_bound(desc), 1);
+    dump_flow("case");
   endtask
+
+  // Stated rate for rows under 256 bytes: every row is one burst, and eight
+  // read bursts outstanding each hold a slot for at most the read latency
+  // plus 16 beats. A pass takes the longer of that read time and one beat a
+  // clock through its chain, plus two read and two write latencies and 64
+  // cycles to start and drain.
+  function automatic longint unsigned pass_bound(longint unsigned bursts, longint unsigned width,
+                                                 longint unsigned height, longint unsigned chain_units,
+                                                 longint unsigned pad_cycles);
+    longint unsigned read_time;
+    longint unsigned chain_time;
+    read_time  = (bursts + MaxRdOut - 1) / MaxRdOut * (u_mem.rd_latency + MaxBurst);
+    chain_time = width * height + (width + 1) * chain_units + pad_cycles;
+    return (read_time > chain_time ? read_time : chain_time) + 2 * u_mem.rd_latency +
+           2 * u_mem.wr_latency + 64;
+  endfunction
+
+  function automatic longint unsigned small_row_bound(desc_t d);
+    longint unsigned total;
+    longint unsigned w;
+    longint unsigned h;
+    longint unsigned bursts;
+    int unsigned     iters;
+    int unsigned     active;
+    total = 0;
+    if (PYR_LEVELS > 1) begin
+      // a pyramid stage spends up to two extra slots a row
+      total += pass_bound(desc_height(d) * bursts_per_row(desc_width(d)), desc_width(d), desc_height(d), 0,
+                          2 * desc_height(d));
+    end
+    for (int l = int'(PYR_LEVELS) - 1; l >= 0; l--) begin
+      w     = level_dim(desc_width(d), l);
+      h     = level_dim(desc_height(d), l);
+      iters = level_iters(d, l);
+      for (int unsigned done = 0; done < iters; done += NUM_STAGES) begin
+        active = iters - done < NUM_STAGES ? iters - done : NUM_STAGES;
+        if (done == 0) begin
+          bursts = h * bursts_per_row(l == 0 ? w : SampleBytes * w);
+          if (l + 1 < int'(PYR_LEVELS)) begin
+            bursts += level_dim(desc_height(d), l + 1) * bursts_per_row(4 * level_dim(desc_width(d), l + 1));
+          end
+          total += pass_bound(bursts, w, h, 1 + active, 0);
+        end else begin
+          bursts = h * (bursts_per_row(4 * w) + bursts_per_row(8 * w));
+          total += pass_bound(bursts, w, h, active, 0);
+        end
+      end
+    end
+    return total;
+  endfunction
 
   // Every figure is an upper bound
   task automatic figure(string name, real value, real target, bit whole);
@@ -969,6 +1157,7 @@ module sgof_tb;
       if (job > 0) load_job(job);
       run_job($sformatf("sequence job %0d (%s)", job, desc_pyramid_only(desc) ? "pyramid" : "flow"));
     end
+    dump_flow("sequence");
   endtask
 
   // ===========================================================================
@@ -977,6 +1166,28 @@ module sgof_tb;
 
   function automatic int unsigned bursts_per_row(longint unsigned row_bytes);
     return int'((r16(row_bytes) + MaxBurst * BeatBytes - 1) / (MaxBurst * BeatBytes));
+  endfunction
+
+  // Bursts that cover rows of a region, split at row ends and 4 KB boundaries
+  function automatic longint unsigned region_bursts(longint unsigned start, longint unsigned stride,
+                                                    int unsigned rows, int unsigned row_bytes);
+    longint unsigned count;
+    longint unsigned addr;
+    longint unsigned row_end;
+    longint unsigned piece;
+    count = 0;
+    for (longint unsigned y = 0; y < rows; y++) begin
+      addr    = start + y * stride;
+      row_end = addr + r16(row_bytes);
+      while (addr < row_end) begin
+        piece = row_end - addr;
+        if (piece > MaxBurst * BeatBytes) piece = MaxBurst * BeatBytes;
+        if (4096 - addr % 4096 < piece) piece = 4096 - addr % 4096;
+        addr += piece;
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   // Rerun the loaded job after a failure and check its output
@@ -1030,26 +1241,39 @@ module sgof_tb;
     int unsigned     row_bytes;
     int unsigned     nth;
     logic [1:0]      resp;
+    string           pass_kind;
     load_case();
     if (!$value$plusargs("err_channel=%s", channel)) $fatal(1, "test: +err_channel=r|b is missing");
     if (!$value$plusargs("err_resp=%s", response)) $fatal(1, "test: +err_resp=slverr|decerr is missing");
     if (!$value$plusargs("err_stage=%s", stage)) $fatal(1, "test: +err_stage=pyr|l<N> is missing");
     resp = response == "decerr" ? 2'b11 : 2'b10;
 
+    if (!$value$plusargs("err_pass=%s", pass_kind)) pass_kind = "first";
+
     // I1 reads or flow writes of a level, new frame reads or level 1 writes
     // of the pyramid pass; the nth burst lies about half way down the region
     if (stage == "pyr") begin
       if (PYR_LEVELS < 2) $fatal(1, "test: the build has no pyramid pass");
       new_region(desc, channel == "r" ? 0 : 1, start, stride, rows, row_bytes);
+      nth = (rows / 2) * bursts_per_row(row_bytes) + 1;
     end else begin
       level = stage.substr(1, stage.len() - 1).atoi();
       if (level >= PYR_LEVELS) $fatal(1, "test: level %0d is not in the build", level);
-      if (channel == "r") i1_region(desc, level, start, stride, rows, row_bytes);
-      else flow_region(desc, level, start, stride, rows, row_bytes);
+      if (pass_kind == "later") begin
+        // flow reads on ID 0 come only in later passes, and the flow writes
+        // of the first pass are counted past
+        if (level_iters(desc, level) <= NUM_STAGES) $fatal(1, "test: level %0d has no later pass", level);
+        flow_region(desc, level, start, stride, rows, row_bytes);
+        nth = int'(region_bursts(start, stride, rows / 2, row_bytes)) + 1;
+        if (channel == "b") nth += int'(region_bursts(start, stride, rows, row_bytes));
+      end else begin
+        if (channel == "r") i1_region(desc, level, start, stride, rows, row_bytes);
+        else flow_region(desc, level, start, stride, rows, row_bytes);
+        nth = (rows / 2) * bursts_per_row(row_bytes) + 1;
+      end
     end
-    nth = (rows / 2) * bursts_per_row(row_bytes) + 1;
-    $display("bus error: %s on %s at the burst %0d into 0x%09h..0x%09h", response, channel, nth, start,
-             start + stride * rows);
+    $display("bus error: %s on %s at the burst %0d into 0x%09h..0x%09h (%s pass)", response, channel, nth,
+             start, start + stride * rows, pass_kind);
 
     if (channel == "r") begin
       u_mem.inj_r_resp = resp;
@@ -1464,6 +1688,266 @@ module sgof_tb;
     run_job("job after reset");
   endtask
 
+  // Reset during a chosen pass kind, found by the nth burst of its stream
+  task automatic test_reset_in_pass();
+    string           stage;
+    int unsigned     level;
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    logic [31:0]     data;
+    bit              on_write;
+    load_case();
+    if (!$value$plusargs("reset_stage=%s", stage)) $fatal(1, "test: +reset_stage=pyr|first|later is missing");
+    if (!$value$plusargs("reset_level=%d", level)) level = 0;
+    if (level >= PYR_LEVELS) $fatal(1, "test: level %0d is not in the build", level);
+    on_write = 1'b0;
+    if (stage == "pyr") begin
+      if (PYR_LEVELS < 2) $fatal(1, "test: the build has no pyramid pass");
+      new_region(desc, 1, start, stride, rows, row_bytes);
+      on_write = 1'b1;
+    end else if (stage == "first") begin
+      i1_region(desc, level, start, stride, rows, row_bytes);
+    end else if (stage == "later") begin
+      if (level_iters(desc, level) <= NUM_STAGES) $fatal(1, "test: level %0d has no later pass", level);
+      flow_region(desc, level, start, stride, rows, row_bytes);
+    end else begin
+      $fatal(1, "test: unknown reset stage '%s'", stage);
+    end
+
+    // OKAY responses only count the bursts of the stream
+    if (on_write) begin
+      u_mem.inj_b_resp = 2'b00;
+      u_mem.inj_b_lo   = 33'(start);
+      u_mem.inj_b_hi   = 33'(start + stride * rows);
+      u_mem.inj_b_nth  = int'(region_bursts(start, stride, rows / 2, row_bytes)) + 1;
+      u_mem.inj_b_on   = 1'b1;
+      u_mem.inj_b_arm++;
+    end else begin
+      u_mem.inj_r_resp = 2'b00;
+      u_mem.inj_r_lo   = 33'(start);
+      u_mem.inj_r_hi   = 33'(start + stride * rows);
+      u_mem.inj_r_nth  = int'(region_bursts(start, stride, rows / 2, row_bytes)) + 1;
+      u_mem.inj_r_ids  = 'b001;
+      u_mem.inj_r_on   = 1'b1;
+      u_mem.inj_r_arm++;
+    end
+    clocks(2);
+
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    push();
+    while (on_write ? !u_mem.inj_b_fired : !u_mem.inj_r_fired) @(posedge clk);
+    while (u_mem.outstanding_reads() + u_mem.outstanding_writes() == 0) @(posedge clk);
+    $display("reset: %s pass of level %0d, %0d reads and %0d writes outstanding at cycle %0d", stage, level,
+             u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.cycle);
+    u_mem.inj_r_on = 1'b0;
+    u_mem.inj_b_on = 1'b0;
+    reset_dut(5);
+
+    // APB access in the first cycle after reset
+    reg_read(RegId, data);
+    if (data !== IdValue) $fatal(1, "reset: ID reads 0x%08h in the first access after reset", data);
+    if (arvalid || awvalid || wvalid) $fatal(1, "reset: a VALID is high right after reset");
+    expect_status(1'b0, 1'b0, 0, 0, "after reset");
+    reg_expect(RegSticky, 32'h0, 32'h3, "after reset");
+    reg_expect(RegCplInfo, 32'h0, 32'hffff_ffff, "after reset");
+    reg_expect(RegCplAddr, 32'h0, 32'hffff_ffff, "after reset");
+    reg_expect(RegCplCycles, 32'h0, 32'hffff_ffff, "after reset");
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, "after reset");
+    reg_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, "after reset");
+    if (irq !== 1'b0) $fatal(1, "reset: irq_o is %0b after reset", irq);
+    for (int i = 0; i < NumStaging; i++) reg_expect(RegStaging + 12'(4 * i), 32'h0, 32'hffff_ffff, "staging after reset");
+    stats_mark();
+    clocks(200);
+    if (u_mem.valid_cycles != stat_valid_cycles) $fatal(1, "reset: bus traffic after reset without a job");
+
+    // the next job's first address handshake is taken and the job is correct
+    poison_expected();
+    run_job("job after reset");
+  endtask
+
+  // ===========================================================================
+  // Tests: single-cycle races, placed by cycle after reset
+  // ===========================================================================
+
+  // Cycle numbers of the APB access phases and of the irq_o rise, as seen
+  // at the clock edge that ends the cycle
+  longint unsigned ctrl_access_cycle = 0;
+  longint unsigned irq_write_cycle   = 0;
+  longint unsigned irq_rise_cycle    = 0;
+  bit              irq_rise_armed    = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && psel && penable && pwrite && paddr == RegCtrl) ctrl_access_cycle = u_mem.cycle;
+    if (rst_n && psel && penable && pwrite && paddr == RegIrqStatus) irq_write_cycle = u_mem.cycle;
+    if (irq_rise_armed && irq === 1'b1) begin
+      irq_rise_cycle = u_mem.cycle;
+      irq_rise_armed = 1'b0;
+    end
+  end
+
+  task automatic wait_irq_rise();
+    while (irq_rise_armed) @(posedge clk);
+  endtask
+
+  // Arm the rise detector once a W1C has taken irq_o low
+  task automatic rearm_irq_rise(string what);
+    repeat (8) begin
+      if (irq === 1'b0) break;
+      @(posedge clk);
+    end
+    if (irq !== 1'b0) $fatal(1, "%s: irq_o stays high after the W1C", what);
+    irq_rise_armed = 1'b1;
+  endtask
+
+  longint unsigned access_lag = 0;
+
+  // Start an APB write so that its access phase falls in cycle target
+  task automatic write_at(logic [11:0] addr, logic [31:0] data, longint unsigned target, int expect_err,
+                          string what);
+    longint unsigned seen;
+    if (u_mem.cycle + access_lag > target) $fatal(1, "%s: cycle %0d is already past", what, target);
+    while (u_mem.cycle + access_lag < target) @(posedge clk);
+    u_apb.apb_write(addr, data, 4'hf, expect_err);
+    seen = addr == RegCtrl ? ctrl_access_cycle : irq_write_cycle;
+    if (seen != target) $fatal(1, "%s: the access phase fell in cycle %0d, not %0d", what, seen, target);
+  endtask
+
+  // Push from idle after a fresh reset. The job starts in the cycle after the
+  // access phase, so its completion cycle is that phase plus CPL_CYCLES.
+  task automatic race_start(logic [15:0] tag, output longint unsigned push_access);
+    longint unsigned called;
+    reset_dut(4);
+    clocks(2);
+    reg_write(RegIrqEnable, 32'h1);
+    set_windows(desc, 1'b0);
+    write_desc(with_tag(desc, tag));
+    irq_rise_armed = 1'b1;
+    called         = u_mem.cycle;
+    push();
+    push_access    = ctrl_access_cycle;
+    access_lag     = push_access - called;
+  endtask
+
+  // Five jobs, the last four queued, and a push at offset from the first
+  // push; irq_o rises and CPL_CYCLES of the first two jobs come back
+  // relative to the first push
+  task automatic push_race_run(longint unsigned offset, bit act, output longint unsigned rise[2],
+                               output logic [31:0] cycles[2], output bit accepted);
+    longint unsigned push_access;
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    race_start(16'h100, push_access);
+    for (int k = 1; k < 5; k++) begin
+      reg_write(RegStaging + 12'(4 * DTag), (desc[DTag] & 32'hffff_0000) | 32'(16'h100 + k));
+      push();
+    end
+    read_status(busy, hold, queued, records);
+    if (!busy || queued != 4) $fatal(1, "push race: STATUS busy %0b queued %0d after five pushes", busy, queued);
+    reg_write(RegStaging + 12'(4 * DTag), (desc[DTag] & 32'hffff_0000) | 32'h1ff);
+
+    accepted = 1'b0;
+    if (act) begin
+      write_at(RegCtrl, CtrlPush, push_access + offset, ExpectAny, "push race");
+      accepted = !u_apb.last_error;
+      if (accepted) open_jobs();
+    end
+
+    wait_irq_rise();
+    rise[0] = irq_rise_cycle - push_access;
+    reg_write(RegIrqStatus, 32'h1);
+    rearm_irq_rise("push race");
+    expect_record(16'h100, ResDone, 32'h0, "push race job 0");
+    cycles[0] = cpl_cycles;
+    wait_irq_rise();
+    rise[1] = irq_rise_cycle - push_access;
+    expect_record(16'h101, ResDone, 32'h0, "push race job 1");
+    cycles[1] = cpl_cycles;
+
+    wait_record_count(accepted ? 4 : 3);
+    clocks(200);
+    for (int k = 2; k < 5; k++) expect_record(16'h100 + k, ResDone, 32'h0, $sformatf("push race job %0d", k));
+    if (accepted) expect_record(16'h1ff, ResDone, 32'h0, "push race, pushed job");
+    expect_status(1'b0, 1'b0, 0, 0, "push race");
+    reg_expect(RegSticky, act && !accepted ? 32'h1 : 32'h0, 32'h3, "push race");
+    reg_write(RegSticky, 32'h3);
+  endtask
+
+  // A push in the cycle a job starts with four queued is accepted
+  task automatic test_push_at_start();
+    longint unsigned rise[2];
+    longint unsigned seen_rise[2];
+    logic [31:0]     cycles[2];
+    logic [31:0]     seen_cycles[2];
+    longint unsigned irq_delay;
+    longint unsigned second_start;
+    bit              accepted;
+    string           verdict;
+    load_case();
+
+    // reference: irq_o delay from the first completion cycle, and the start
+    // of the second job from its own irq_o rise and CPL_CYCLES
+    push_race_run(0, 1'b0, rise, cycles, accepted);
+    irq_delay = rise[0] - cycles[0];
+    if (irq_delay < 1 || irq_delay > 2) begin
+      $fatal(1, "push race: irq_o rises %0d cycles after the completion cycle, the datasheet gives one",
+             irq_delay);
+    end
+    second_start = rise[1] - irq_delay - cycles[1] + 1;
+    $display("push race: first job %0d cycles, second %0d cycles, second start %0d cycles after the first push, irq_o %0d after completion",
+             cycles[0], cycles[1], second_start, irq_delay);
+
+    for (int delta = -1; delta <= 1; delta++) begin
+      push_race_run(second_start + longint'(delta), 1'b1, seen_rise, seen_cycles, accepted);
+      verdict = accepted ? "accepted" : "refused";
+      $display("push race: push %0d cycles from the second start %s", delta, verdict);
+      if (seen_cycles != cycles || seen_rise != rise) $fatal(1, "push race: the jobs ran differently from the reference run");
+      if (accepted != (delta >= 0)) begin
+        $fatal(1, "push race: a push %0d cycles from the start of a job with four queued was %s, expected %s",
+               delta, accepted ? "accepted" : "refused", delta >= 0 ? "accepted" : "refused");
+      end
+    end
+    compare_expected("push race");
+  endtask
+
+  // A W1C of IRQ_STATUS.DONE in the cycle the job sets it leaves it set
+  task automatic test_irq_set_clear();
+    longint unsigned push_access;
+    longint unsigned irq_delay;
+    logic [31:0]     cycles;
+    logic [31:0]     data;
+    load_case();
+    race_start(desc[DTag][15:0], push_access);
+    wait_irq_rise();
+    expect_record(desc[DTag][15:0], ResDone, 32'h0, "irq reference");
+    cycles    = cpl_cycles;
+    irq_delay = irq_rise_cycle - (push_access + cycles);
+    if (irq_delay < 1 || irq_delay > 2) begin
+      $fatal(1, "irq race: irq_o rises %0d cycles after the completion cycle, the datasheet gives one", irq_delay);
+    end
+
+    for (int delta = -1; delta <= 1; delta++) begin
+      race_start(desc[DTag][15:0], push_access);
+      write_at(RegIrqStatus, 32'h1, push_access + cycles + longint'(delta), ExpectOkay, "irq race");
+      wait_record();
+      clocks(4);
+      expect_record(desc[DTag][15:0], ResDone, 32'h0, "irq race");
+      if (cpl_cycles != cycles) $fatal(1, "irq race: the job ran %0d cycles, the reference %0d", cpl_cycles, cycles);
+      reg_read(RegIrqStatus, data);
+      $display("irq race: W1C %0d cycles from the completion cycle leaves IRQ_STATUS 0x%0h, irq_o %0b", delta,
+               data[2:0], irq);
+      if (data[0] != (delta <= 0) || irq !== (delta <= 0)) begin
+        $fatal(1, "irq race: W1C %0d cycles from the set cycle leaves DONE %0b irq_o %0b, expected %0b", delta,
+               data[0], irq, delta <= 0);
+      end
+    end
+    compare_expected("irq race");
+  endtask
+
   // ===========================================================================
   // Tests: registers
   // ===========================================================================
@@ -1628,6 +2112,24 @@ module sgof_tb;
     clocks(2);
     reset_dut(8);
 
+    // job runs of each test, for the watchdog
+    case (test_name)
+      "case_job":            if (!$value$plusargs("repeat=%d", test_runs)) test_runs = 1;
+      "bus_error":           test_runs = 2;
+      "abort":               test_runs = 2;
+      "abort_at_completion": test_runs = 8;
+      "queue_full":          test_runs = 5;
+      "cpl_fifo_full":       test_runs = 6;
+      "interrupts":          test_runs = 3;
+      "staging_during_job":  test_runs = 2;
+      "back_to_back":        test_runs = 3;
+      "reset_mid_traffic":   test_runs = 2;
+      "reset_in_pass":       test_runs = 2;
+      "push_at_start":       test_runs = 24;
+      "irq_set_clear":       test_runs = 4;
+      default:               test_runs = 1;
+    endcase
+
     case (test_name)
       "case_job":            test_case_job();
       "sequence":            test_sequence();
@@ -1638,12 +2140,16 @@ module sgof_tb;
       "queue_full":          test_queue_full();
       "cpl_fifo_full":       test_cpl_fifo_full();
       "interrupts":          test_interrupts();
+      "irq_set_clear":       test_irq_set_clear();
+      "push_at_start":       test_push_at_start();
       "staging_during_job":  test_staging_during_job();
       "back_to_back":        test_back_to_back();
       "reset_mid_traffic":   test_reset_mid_traffic();
+      "reset_in_pass":       test_reset_in_pass();
       "register_map":        test_register_map();
       default:               $fatal(1, "tb: unknown test '%s'", test_name);
     endcase
+    if ($test$plusargs("flow_dump=") && !flow_dumped) $fatal(1, "tb: +flow_dump given but no flow was written");
 
     clocks(10);
     $display("TB PASS");
