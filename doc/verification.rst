@@ -503,9 +503,22 @@ that holds them.
 -------------
 
 The top-level tests are listed below. Each compares memory with a case of the
-integer model or checks a rule of the Interface Datasheet, and fails on the
-cycle watchdog. They are in ``dv/tb/tests.txt``, and the target tests in
-``dv/tb/tests_perf.txt``.
+integer model or checks a rule of the Interface Datasheet. They are in
+``dv/tb/tests.txt``, and the target tests in ``dv/tb/tests_perf.txt``.
+
+The pyramid levels 1 and up of every job are compared as 16-bit Q8.8 samples,
+and the flow and every other expected byte of the case after them. A test
+fails when its cycle watchdog ends the run. The limit is sized from the case
+(four clocks a pixel per pass plus a margin per pass, times the job runs of
+the test, scaled up under random ready) unless the test line gives
+``+max_cycles``. A job that is queued or active while no AXI handshake is seen
+for 50,000 cycles ends the run earlier.
+
+With ``+flow_dump=<file>`` the testbench writes the level-0 flow of the last
+job, read back from memory, one pixel a line in raster order as eight hex
+digits (v in bits 31:16, u in bits 15:0). A test line with ``post=<args>``
+then runs ``dv/model/flow_error.py --case <case> --flow <file> <args>`` after a
+passing simulation, and the test fails if the script fails or is missing.
 
 .. list-table::
    :header-rows: 1
@@ -547,8 +560,9 @@ cycle watchdog. They are in ``dv/tb/tests.txt``, and the target tests in
      - ``--top-buffer`` for each buffer
      - ``buffer_ends_at_4g_*``
    * - Bus errors
-     - SLVERR and DECERR on R and B, at each level and in the pyramid pass
-     - ``bus_error_*``
+     - SLVERR and DECERR on R and B, at each level and in the pyramid pass;
+       SLVERR on R (flow reads) and on B (flow writes) in a later pass
+     - ``bus_error_*``, ``bus_error_*_later_*``
    * - Abort, drain and hold
      - abort mid-level then a checked job, push in the drain and in the latch
        cycle, clear in the drain, abort while idle and in the completion
@@ -558,9 +572,17 @@ cycle watchdog. They are in ``dv/tb/tests.txt``, and the target tests in
      - push to a full queue, full completion FIFO, back-to-back done and
        invalid jobs, staging writes during a job
      - ``queue_full``, ``cpl_fifo_full``, ``back_to_back_done_invalid``, ``staging_during_job``
+   * - Push in the cycle a job starts, four queued
+     - pushes one cycle before, in and after the start cycle, placed by
+       cycle after a reset; only the earlier one is refused
+     - ``push_at_start_queue_full``
    * - Interrupts
-     - enable, mask, W1C, set and clear in one cycle
-     - ``interrupts`` (set and clear in one cycle is not tested)
+     - enable, mask, W1C
+     - ``interrupts``
+   * - Interrupt cause set and cleared in one cycle
+     - W1C of DONE one cycle before, in and after the completion cycle;
+       DONE and ``irq_o`` stay set for the first two
+     - ``irq_set_and_clear_same_cycle``
    * - APB back-to-back transfers
      - no idle cycle between transfers
      - ``apb_back_to_back_*``
@@ -568,10 +590,45 @@ cycle watchdog. They are in ``dv/tb/tests.txt``, and the target tests in
      - reset with bursts outstanding, APB access in the first cycle after
        reset, then a checked job
      - ``reset_mid_traffic``
+   * - Reset in each pass kind
+     - reset half way through the pyramid pass, a first pass and a later
+       pass; APB access in the first cycle after reset, every register at
+       its reset value, no VALID for 200 cycles, then a checked job
+     - ``reset_in_*``
+   * - Endpoint error of the engine's flow
+     - ``acc_translate``, ``acc_rotate``, ``acc_zoom``, ``acc_mixed`` at
+       320x200, three levels, 16 iterations, word for word and against
+       float64 with ``flow_error.py --targets``
+     - ``acc_*_320x200``
+   * - Cycle count for rows under 256 bytes
+     - 64x64, three levels, 16 iterations, 100-cycle read latency, against
+       the bound of section 5.3
+     - ``cycles_64x64_three_levels``
    * - Cycle and traffic targets
-     - ``perf_translate``, ``perf_rotate_4deg`` at 1280x800, 100-cycle
-       latency, 8 and 16 iterations, in ``make perf``
+     - ``perf_translate``, the four fixed accuracy scenes,
+       ``perf_rotate_4deg`` and ``perf_noise_pair`` at 1280x800, three
+       levels, 100-cycle read latency, 16 iterations (cycles and bytes), and
+       ``perf_translate`` at 8 iterations (bytes), in ``make perf``; the fixed
+       scenes also against float64
      - ``perf_*``
+
+5.3 Rate for rows under 256 bytes
+---------------------------------
+
+A read row under 256 bytes is one burst, because a burst never crosses a row
+end. With at most eight read bursts outstanding, each burst holds its slot
+for at most the read latency L plus 16 beats, so the read streams of a pass
+take at most ``ceil(N / 8) * (L + 16)`` cycles for N row bursts. The chain of
+a pass takes one beat a clock, ``W*H + (W+1) * U`` beats with U as in the
+Sungrebe-OF Microarchitecture, section 3.1, and a pyramid pass takes up to
+two extra cycles a row. A pass is therefore bounded by the longer of the two,
+plus two read latencies, two write latencies and 64 cycles to start and
+drain. The bound of a job is the sum over its passes.
+
+For ``cycles_64x64_three_levels`` (64x64, PYR_LEVELS 3, 16 iterations per
+level, NUM_STAGES 8, read latency 100, write latency 20) the bound is 19,131
+cycles. The testbench computes it from the descriptor and the bus settings
+and prints it as the target of ``cycles_64x64_3_levels_16_iters``.
 
 6 Cover points
 ==============
