@@ -5,9 +5,8 @@
 module sgof_dma
   import sgof_pkg::*;
 #(
-    parameter int unsigned RdBufBeats   = 128,
-    parameter int unsigned FillBufBeats = 64,
-    parameter int unsigned WrBufBeats   = 32
+    parameter int unsigned RdBufBeats = 128,
+    parameter int unsigned WrBufBeats = 32
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,8 +77,10 @@ module sgof_dma
   localparam int unsigned RdOutW = $clog2(MaxRdOut + 1);
   localparam int unsigned WrOutW = $clog2(MaxWrOut + 1);
   localparam int unsigned NumRdSrc = NumRdCh + 1;  // channels and fill
+  localparam int unsigned FillSrc = NumRdCh;
   localparam int unsigned WrSelW = $clog2(NumWrCh);
-  localparam int unsigned NumErr = 2 * NumRdSrc + NumWrCh + 1;
+  localparam int unsigned NumWindow = NumRdSrc + NumWrCh;
+  localparam int unsigned NumErr = NumWindow + NumRdSrc + 1;
 
   localparam logic [2:0] SizeBeat = 3'd4;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -87,6 +88,10 @@ module sgof_dma
 
   // Read sources: 0 and 1 are the channels, 2 the fill port (ARID = index)
   logic     [NumRdSrc-1:0]               ar_req;
+  logic     [ NumRdCh-1:0]               ch_req;
+  logic     [ NumRdCh-1:0]               ch_grant;
+  logic                                  ch_load;
+  logic                                  ch_r_last;
   logic     [NumRdSrc-1:0]               ar_grant_raw;
   logic     [NumRdSrc-1:0]               ar_grant;
   logic     [NumRdSrc-1:0][   AddrW-1:0] ar_req_addr;
@@ -160,13 +165,7 @@ module sgof_dma
   // Error report
   logic     [  NumErr-1:0]               err_new;
   logic     [  NumErr-1:0][   AddrW-1:0] err_new_addr;
-  logic     [  NumErr-1:0]               err_pending;
-  logic     [  NumErr-1:0][   AddrW-1:0] err_addr;
-  logic     [  NumErr-1:0]               err_pick;
   logic                                  b_err;
-  logic                                  err_valid;
-  dma_err_e                              err_kind;
-  logic     [   AddrW-1:0]               err_report_addr;
 
   // ---------------------------------------------------------------------------
   // Read channels and fill port
@@ -217,9 +216,7 @@ module sgof_dma
       .busy_o    (rd_busy[1])
   );
 
-  sgof_dma_fill #(
-      .BufBeats(FillBufBeats)
-  ) u_fill (
+  sgof_dma_fill u_fill (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .stop_i    (ctl.stop),
@@ -318,20 +315,31 @@ module sgof_dma
   // ---------------------------------------------------------------------------
   // Read address
   // ---------------------------------------------------------------------------
-  assign ar_load = (!ar_valid || m_axi_arready_i) && (ar_req != '0)
-      && (rd_out < RdOutW'(MaxRdOut)) && !ctl.stop;
+  // The channels share MaxRdOut bursts and the fill port has its own
+  // MaxFillOut. A fill burst takes AR only in a cycle with no channel request,
+  // so fills never delay a channel burst. A channel stops requesting after
+  // MaxRdOut bursts until data returns, so fills are not held off for long.
+  if (FillArId != AxiIdW'(FillSrc)) begin : g_fill_id_check
+    $error("sgof_dma: FillArId must equal the fill source index");
+  end
+
+  assign ch_req  = (rd_out < RdOutW'(MaxRdOut)) ? ar_req[NumRdCh-1:0] : '0;
+  assign ar_load = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc])
+      && !ctl.stop;
+  assign ch_load = ar_load && (ch_req != '0);
 
   sgof_dma_arb #(
-      .Count(NumRdSrc)
+      .Count(NumRdCh)
   ) u_ar_arb (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (ar_req),
-      .take_i (ar_load),
-      .grant_o(ar_grant_raw)
+      .req_i  (ch_req),
+      .take_i (ch_load),
+      .grant_o(ch_grant)
   );
 
-  assign ar_grant = ar_load ? ar_grant_raw : '0;
+  assign ar_grant_raw = {(ch_req == '0) && ar_req[FillSrc], ch_grant};
+  assign ar_grant     = ar_load ? ar_grant_raw : '0;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -359,7 +367,7 @@ module sgof_dma
     if (!rst_ni) begin
       rd_out <= '0;
     end else begin
-      rd_out <= rd_out + RdOutW'(ar_load) - RdOutW'(r_valid && r_last);
+      rd_out <= rd_out + RdOutW'(ch_load) - RdOutW'(ch_r_last);
     end
   end
 
@@ -405,6 +413,8 @@ module sgof_dma
       r_route[src] = r_valid && (r_id == AxiIdW'(src));
     end
   end
+
+  assign ch_r_last = r_valid && r_last && !r_route[FillSrc];
 
   // ---------------------------------------------------------------------------
   // Write address
@@ -566,39 +576,23 @@ module sgof_dma
   // ---------------------------------------------------------------------------
   // Error report
   // ---------------------------------------------------------------------------
-  // One slot a source, reported lowest index first. A bus error that finds
-  // its slot still pending is merged into it.
+  // One slot a source: window errors of the read sources and write channels,
+  // then bus errors of the read sources and of B
   assign err_new      = {b_err, rd_bus_err, wr_win_err, rd_win_err};
   assign err_new_addr = {b_order_addr, rd_bus_addr, wr_win_addr, rd_win_addr};
-  assign err_pick     = err_pending & (~err_pending + NumErr'(1));
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      err_pending <= '0;
-      err_valid   <= 1'b0;
-    end else begin
-      err_valid   <= (err_pending != '0);
-      err_pending <= (err_pending & ~err_pick) | err_new;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int slot = 0; slot < NumErr; slot++) begin
-      if (err_new[slot] && !(err_pending[slot] && !err_pick[slot])) begin
-        err_addr[slot] <= err_new_addr[slot];
-      end
-    end
-    for (int slot = 0; slot < NumErr; slot++) begin
-      if (err_pick[slot]) begin
-        err_report_addr <= err_addr[slot];
-        err_kind        <= (slot < NumRdSrc + NumWrCh) ? DmaErrWindow : DmaErrBus;
-      end
-    end
-  end
-
-  assign ctl.err_valid = err_valid;
-  assign ctl.err_kind  = err_kind;
-  assign ctl.err_addr  = err_report_addr;
+  sgof_dma_err #(
+      .NumWindow(NumWindow),
+      .NumErr   (NumErr)
+  ) u_err (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .new_i     (err_new),
+      .new_addr_i(err_new_addr),
+      .valid_o   (ctl.err_valid),
+      .kind_o    (ctl.err_kind),
+      .addr_o    (ctl.err_addr)
+  );
 
   // Every write uses one ID, and only the upper response bit marks an error
   logic unused_response;

@@ -27,6 +27,13 @@ module sgof_dma_chk
     input logic [2:0]            wr_valid,
     input logic [2:0]            wr_ready,
 
+    // Fill port handshakes
+    input logic fill_req_valid,
+    input logic fill_req_ready,
+    input logic fill_rsp_valid,
+    input logic fill_rsp_ready,
+    input logic fill_rsp_last,
+
     // Channel held by the AW register
     input logic [1:0] aw_channel,
 
@@ -72,6 +79,8 @@ module sgof_dma_chk
   logic                    aw_fire;
   logic                    w_fire;
   logic                    r_last_fire;
+  logic                    ar_fill;
+  logic                    r_last_fill;
   logic                    b_fire;
   logic        [  AddrW:0] ar_end;
   logic        [  AddrW:0] aw_end;
@@ -86,6 +95,8 @@ module sgof_dma_chk
   logic        [AddrW-1:0] row_stride  [NumCmd];
 
   int unsigned             rd_count;
+  int unsigned             fill_count;
+  int unsigned             fill_requests;
   int unsigned             wr_count;
   int unsigned             w_beats;
   int unsigned             aw_lens     [     $];
@@ -96,6 +107,8 @@ module sgof_dma_chk
   assign aw_fire     = m_axi_awvalid_o && m_axi_awready_i;
   assign w_fire      = m_axi_wvalid_o && m_axi_wready_i;
   assign r_last_fire = m_axi_rvalid_i && m_axi_rready_o && m_axi_rlast_i;
+  assign ar_fill     = ar_fire && (m_axi_arid_o == FillArId);
+  assign r_last_fill = r_last_fire && (m_axi_rid_i == FillArId);
   assign b_fire      = m_axi_bvalid_i && m_axi_bready_o;
   assign ar_end      = {1'b0, m_axi_araddr_o} + (AddrW + 1)'({m_axi_arlen_o, 4'b0000}) + 33'd16;
   assign aw_end      = {1'b0, m_axi_awaddr_o} + (AddrW + 1)'({m_axi_awlen_o, 4'b0000}) + 33'd16;
@@ -115,13 +128,15 @@ module sgof_dma_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       rd_count    <= 0;
+      fill_count  <= 0;
       wr_count    <= 0;
       w_beats     <= 0;
       wlast_wrong <= 1'b0;
       aw_lens.delete();
       w_lens.delete();
     end else begin
-      rd_count <= rd_count + 32'(ar_fire) - 32'(r_last_fire);
+      rd_count   <= rd_count + 32'(ar_fire) - 32'(r_last_fire);
+      fill_count <= fill_count + 32'(ar_fill) - 32'(r_last_fill);
       wr_count <= wr_count + 32'(aw_fire) - 32'(b_fire);
 
       if (aw_fire) begin
@@ -153,8 +168,7 @@ module sgof_dma_chk
     logic [15:0] row_bytes;
     logic [15:0] row_rounded;
 
-    assign row_bytes   = {4'b0, cmds[c].row_len} << ((cmds[c].esize == Elem8) ? 3 :
-                         (cmds[c].esize == Elem4) ? 2 : 0);
+    assign row_bytes   = {4'b0, cmds[c].row_len} << cmds[c].esize;
     assign row_rounded = (row_bytes + 16'd15) & 16'hFFF0;
     assign span = (AddrW + 1)'(row_rounded);
 
@@ -259,7 +273,10 @@ module sgof_dma_chk
   // Outstanding bursts
   // ---------------------------------------------------------------------------
   a_rd_outstanding :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count <= MaxRdOut);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_count - fill_count <= MaxRdOut);
+
+  a_fill_outstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fill_count <= MaxFillOut);
 
   a_wr_outstanding :
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_count <= MaxWrOut);
@@ -275,6 +292,28 @@ module sgof_dma_chk
 
   a_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_bvalid_i |-> wr_count != 0);
+
+  // ---------------------------------------------------------------------------
+  // Fill responses
+  // ---------------------------------------------------------------------------
+  // Fill beats are not buffered, so the cache must hold rsp_ready high from
+  // the acceptance of a request to its last beat. A stop drops every request.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || stop) begin
+      fill_requests <= 0;
+    end else begin
+      fill_requests <= fill_requests + 32'(fill_req_valid && fill_req_ready)
+          - 32'(fill_rsp_valid && fill_rsp_ready && fill_rsp_last);
+    end
+  end
+
+  a_fill_rsp_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+      fill_requests != 0 |-> fill_rsp_ready);
+
+  a_fill_rsp_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
+      fill_rsp_valid |-> fill_requests != 0 && fill_rsp_ready);
 
   // ---------------------------------------------------------------------------
   // Write element buffers
@@ -321,6 +360,11 @@ bind sgof_dma sgof_dma_chk u_sgof_dma_chk (
     .rd_payload({{rd1.eof, rd1.eol, rd1.data}, {rd0.eof, rd0.eol, rd0.data}}),
     .wr_valid({wr2.valid, wr1.valid, wr0.valid}),
     .wr_ready({wr2.ready, wr1.ready, wr0.ready}),
+    .fill_req_valid(fill.req_valid),
+    .fill_req_ready(fill.req_ready),
+    .fill_rsp_valid(fill.rsp_valid),
+    .fill_rsp_ready(fill.rsp_ready),
+    .fill_rsp_last(fill.rsp_last),
     .aw_channel(aw_sel),
     .m_axi_awid_o(m_axi_awid_o),
     .m_axi_awaddr_o(m_axi_awaddr_o),

@@ -4,11 +4,15 @@
 
 // A request that crosses a 4 KB boundary is split into two bursts, and only
 // the second one marks rsp_last.
+//
+// Beats are passed to the cache one clock after they arrive, with no buffer
+// and no backpressure. The cache reserves the destination of every request
+// before it sends it and holds rsp_ready high while any request is
+// outstanding, and the DMA checker asserts that rule.
 module sgof_dma_fill
   import sgof_pkg::*;
 #(
-    parameter  int unsigned BufBeats = 64,
-    localparam int unsigned BeatsW   = $clog2(MaxBurst + 1)
+    localparam int unsigned BeatsW = $clog2(MaxBurst + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -38,8 +42,7 @@ module sgof_dma_fill
     output logic busy_o
 );
 
-  localparam int unsigned SpaceW = $clog2(BufBeats + 1);
-  localparam int unsigned OutW = $clog2(MaxRdOut + 1);
+  localparam int unsigned OutW = $clog2(MaxFillOut + 1);
   localparam int unsigned ReqW = AddrW + 3;
 
   logic              win_set;
@@ -84,11 +87,11 @@ module sgof_dma_fill
   logic [ AddrW-1:0] inflight_addr;
   logic              inflight_ends_req;
 
-  // Response buffer
-  logic [SpaceW-1:0] space;
-  logic              rsp_valid;
-  logic [AxiDataW:0] rsp_entry;
-  logic              buf_empty;
+  // Response register
+  logic                rsp_valid;
+  logic [AxiDataW-1:0] rsp_data;
+  logic                rsp_last;
+  logic                unused_rsp_ready;
 
   // ---------------------------------------------------------------------------
   // Window
@@ -136,7 +139,7 @@ module sgof_dma_fill
   end
 
   assign busy = discard || (req_count != '0) || second_pending || split_valid || check_valid
-      || (outstanding != '0) || !buf_empty;
+      || (outstanding != '0) || rsp_valid;
   assign busy_o = busy;
 
   // ---------------------------------------------------------------------------
@@ -228,7 +231,7 @@ module sgof_dma_fill
   end
 
   assign ar_valid_o = check_valid && check_inside && !blocked && !flush
-      && (space >= SpaceW'(check_beats));
+      && (outstanding < OutW'(MaxFillOut));
   assign ar_addr_o = check_addr;
   assign ar_beats_o = BeatsW'(check_beats);
   assign check_fail = check_valid && !check_inside && !blocked && !flush;
@@ -250,7 +253,7 @@ module sgof_dma_fill
 
   sgof_fifo #(
       .Width(AddrW + 1),
-      .Depth(MaxRdOut)
+      .Depth(MaxFillOut)
   ) u_inflight (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -289,27 +292,25 @@ module sgof_dma_fill
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
-  sgof_dma_buf #(
-      .Depth(BufBeats),
-      .Width(AxiDataW + 1)
-  ) u_buf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (discard_done),
-      .reserve_i      (ar_grant_i),
-      .reserve_count_i(BeatsW'(check_beats)),
-      .space_o        (space),
-      .in_valid_i     (r_valid_i),
-      .in_data_i      ({r_last_i && inflight_ends_req, r_data_i}),
-      .out_valid_o    (rsp_valid),
-      .out_ready_i    (fill.rsp_ready && !flush),
-      .out_data_o     (rsp_entry),
-      .release_o      (),
-      .empty_o        (buf_empty)
-  );
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rsp_valid <= 1'b0;
+    end else begin
+      rsp_valid <= r_valid_i && !flush;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_valid_i && !flush) begin
+      rsp_data <= r_data_i;
+      rsp_last <= r_last_i && inflight_ends_req;
+    end
+  end
 
   assign fill.rsp_valid = rst_ni && rsp_valid && !flush;
-  assign fill.rsp_data  = rsp_entry[AxiDataW-1:0];
-  assign fill.rsp_last  = rsp_entry[AxiDataW];
+  assign fill.rsp_data  = rsp_data;
+  assign fill.rsp_last  = rsp_last;
+
+  assign unused_rsp_ready = fill.rsp_ready;
 
 endmodule

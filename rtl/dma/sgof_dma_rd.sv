@@ -125,11 +125,7 @@ module sgof_dma_rd
       last_col <= cmd.cmd.row_len - DimW'(1);
       last_row <= cmd.cmd.rows - DimW'(1);
       esize    <= cmd.cmd.esize;
-      unique case (cmd.cmd.esize)
-        Elem4:   last_index <= 4'd3;
-        Elem8:   last_index <= 4'd1;
-        default: last_index <= 4'd15;
-      endcase
+      last_index <= 4'hF >> cmd.cmd.esize;
     end
   end
 
@@ -219,7 +215,7 @@ module sgof_dma_rd
   ) u_buf (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (discard_done),
+      .clear_i        (discard),
       .reserve_i      (ar_grant_i),
       .reserve_count_i(gen_beats),
       .space_o        (space),
@@ -265,14 +261,15 @@ module sgof_dma_rd
       out_eol <= row_end;
       out_eof <= row_end && (row == last_row);
       unique case (esize)
+        Elem1:   out_data <= ElemW'(beat_data[8*index+:8]);
+        Elem2:   out_data <= ElemW'(beat_data[16*index[2:0]+:16]);
         Elem4:   out_data <= ElemW'(beat_data[32*index[1:0]+:32]);
-        Elem8:   out_data <= beat_data[64*index[0]+:64];
-        default: out_data <= ElemW'(beat_data[8*index+:8]);
+        default: out_data <= beat_data[64*index[0]+:64];
       endcase
     end
   end
 
-  assign out.valid = rst_ni && out_valid;
+  assign out.valid = rst_ni && out_valid && !discard;
   assign out.data  = out_data;
   assign out.eol   = out_eol;
   assign out.eof   = out_eof;

@@ -150,11 +150,7 @@ module sgof_dma_wr
       last_col <= cmd.cmd.row_len - DimW'(1);
       last_row <= cmd.cmd.rows - DimW'(1);
       esize    <= cmd.cmd.esize;
-      unique case (cmd.cmd.esize)
-        Elem4:   last_pos <= 4'd12;
-        Elem8:   last_pos <= 4'd8;
-        default: last_pos <= 4'd15;
-      endcase
+      last_pos <= 4'hF & ~((4'd1 << cmd.cmd.esize) - 4'd1);
     end
   end
 
@@ -172,7 +168,7 @@ module sgof_dma_wr
   ) u_elements (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (discard_done),
+      .clear_i        (discard),
       .reserve_i      (elem_push),
       .reserve_count_i(BeatsW'(1)),
       .space_o        (elem_space),
@@ -198,17 +194,21 @@ module sgof_dma_wr
   // ---------------------------------------------------------------------------
   always_comb begin
     unique case (esize)
+      Elem1: begin
+        lane_mask  = AxiStrbW'(16'h0001) << pos;
+        replicated = {16{elem_data[7:0]}};
+      end
+      Elem2: begin
+        lane_mask  = AxiStrbW'(16'h0003) << pos;
+        replicated = {8{elem_data[15:0]}};
+      end
       Elem4: begin
         lane_mask  = AxiStrbW'(16'h000F) << pos;
         replicated = {4{elem_data[31:0]}};
       end
-      Elem8: begin
+      default: begin
         lane_mask  = AxiStrbW'(16'h00FF) << pos;
         replicated = {2{elem_data}};
-      end
-      default: begin
-        lane_mask  = AxiStrbW'(16'h0001) << pos;
-        replicated = {16{elem_data[7:0]}};
       end
     endcase
     for (int lane = 0; lane < AxiStrbW; lane++) begin
@@ -237,11 +237,7 @@ module sgof_dma_wr
         pos       <= '0;
         beat_strb <= '0;
       end else begin
-        unique case (esize)
-          Elem4:   pos <= pos + 4'd4;
-          Elem8:   pos <= pos + 4'd8;
-          default: pos <= pos + 4'd1;
-        endcase
+        pos       <= pos + (4'd1 << esize);
         beat_strb <= merged_strb;
       end
     end

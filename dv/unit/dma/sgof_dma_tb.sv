@@ -17,6 +17,9 @@ module sgof_dma_tb;
 
   localparam real RateTarget = 0.95;  // elements per clock, later-pass mix
 
+  // MaxFillOut bursts of four beats cover more than 100 cycles of latency
+  localparam real FillRateTarget = 0.9;  // beats per clock
+
   typedef struct {
     logic [63:0] data;
     bit          eol;
@@ -292,6 +295,12 @@ module sgof_dma_tb;
   int unsigned          fill_stall = 0;
   int unsigned          fill_req_gap = 0;
   int unsigned          fill_beats_seen = 0;
+  int unsigned          fill_pending = 0;
+  int unsigned          fill_cap = MaxFillOut;
+  int unsigned          fill_bursts = 0;
+  int unsigned          fill_bursts_max = 0;
+  longint               fill_first = -1;
+  longint               fill_last = 0;
   bit                   fill_flush = 0;
 
   int unsigned          done_count          [NumCmd] = '{0, 0, 0, 0, 0, 0};
@@ -374,6 +383,8 @@ module sgof_dma_tb;
   // ---------------------------------------------------------------------------
   // Fill requester
   // ---------------------------------------------------------------------------
+  // Like the cache, it keeps at most MaxFillOut requests outstanding and holds
+  // rsp_ready high while any is outstanding. Otherwise rsp_ready is random.
   always @(posedge clk) begin
     if (!rst_n || fill_flush) begin
       fill_req_valid <= 1'b0;
@@ -381,7 +392,8 @@ module sgof_dma_tb;
       fill_queue.delete();
       fill_expect_data.delete();
       fill_expect_last.delete();
-      fill_flush = 0;
+      fill_pending = 0;
+      fill_flush   = 0;
     end else begin
       if (fill.rsp_valid && fill.rsp_ready) begin
         if (fill_expect_data.size() == 0) begin
@@ -391,11 +403,17 @@ module sgof_dma_tb;
           $fatal(1, "fill: beat %0d is %h last %0d, expected %h last %0d", fill_beats_seen,
                  fill.rsp_data, fill.rsp_last, fill_expect_data[0], fill_expect_last[0]);
         end
+        if (fill_expect_last[0]) begin
+          fill_pending--;
+        end
         void'(fill_expect_data.pop_front());
         void'(fill_expect_last.pop_front());
+        if (fill_first < 0) begin
+          fill_first = longint'(cycle);
+        end
+        fill_last = longint'(cycle);
         fill_beats_seen++;
       end
-      fill_rsp_ready <= ($urandom_range(99) >= fill_stall);
 
       if (fill_req_valid && fill.req_ready) begin
         fill_req_t sent;
@@ -404,9 +422,13 @@ module sgof_dma_tb;
           fill_expect_data.push_back(peek_beat(sent.addr + longint'(16 * beat)));
           fill_expect_last.push_back(beat == int'(sent.beats) - 1);
         end
+        fill_pending++;
       end
+      fill_rsp_ready <= (fill_pending != 0) || ($urandom_range(99) >= fill_stall);
+
       if (!fill_req_valid || fill.req_ready) begin
-        if (fill_queue.size() > 0 && $urandom_range(99) >= fill_req_gap) begin
+        if (fill_queue.size() > 0 && fill_pending < fill_cap
+            && $urandom_range(99) >= fill_req_gap) begin
           fill_req_valid <= 1'b1;
           fill_req_addr  <= 32'(fill_queue[0].addr);
           fill_req_beats <= 3'(fill_queue[0].beats);
@@ -457,6 +479,17 @@ module sgof_dma_tb;
         $fatal(1, "write burst at %h issued during stop", awaddr);
       end
 
+      // Fill bursts outstanding in the memory
+      if (arvalid && arready && arid == FillArId) begin
+        fill_bursts++;
+      end
+      if (rvalid && rready && rlast && rid == FillArId) begin
+        fill_bursts--;
+      end
+      if (fill_bursts > fill_bursts_max) begin
+        fill_bursts_max = fill_bursts;
+      end
+
       // Windows of the issued bursts
       if (arvalid && arready) begin
         int ch;
@@ -479,6 +512,8 @@ module sgof_dma_tb;
           $fatal(1, "write burst at %h len %0d leaves every write window", awaddr, awlen);
         end
       end
+    end else begin
+      fill_bursts = 0;
     end
     stop_before <= stop;
     ar_before   <= !arvalid || arready;
@@ -489,7 +524,12 @@ module sgof_dma_tb;
   // Command helpers
   // ---------------------------------------------------------------------------
   function automatic int unsigned esize_bytes(elem_size_e esize);
-    return (esize == Elem8) ? 8 : (esize == Elem4) ? 4 : 1;
+    case (esize)
+      Elem1:   return 1;
+      Elem2:   return 2;
+      Elem4:   return 4;
+      default: return 8;
+    endcase
   endfunction
 
   function automatic longint unsigned round16(longint unsigned value);
@@ -537,11 +577,18 @@ module sgof_dma_tb;
   endtask
 
   // Random elements for a write, recorded in the expected image. The bytes
-  // above the element size are random too and must be ignored.
+  // above the element size are random too and must be ignored. The row
+  // padding up to the next beat keeps what memory held before the command.
   task automatic queue_write(int ch, dma_cmd_t cmd);
     int unsigned size;
     size = esize_bytes(cmd.esize);
     for (int y = 0; y < int'(cmd.rows); y++) begin
+      longint unsigned row;
+      row = longint'(cmd.base) + longint'(y) * longint'(cmd.stride);
+      for (longint unsigned addr = row + size * cmd.row_len;
+           addr < row + round16(size * cmd.row_len); addr++) begin
+        expect_image[addr] = peek(addr);
+      end
       for (int x = 0; x < int'(cmd.row_len); x++) begin
         logic [63:0] value;
         longint unsigned addr;
@@ -564,7 +611,7 @@ module sgof_dma_tb;
       row = longint'(cmd.base) + longint'(y) * longint'(cmd.stride);
       for (longint unsigned addr = row; addr < row + round16(row_bytes); addr++) begin
         byte unsigned want;
-        want = (addr < row + row_bytes) ? expect_image[addr] : pattern(addr);
+        want = expect_image[addr];
         if (peek(addr) != want) begin
           $fatal(1, "memory at %h is %h, expected %h (row %0d)", addr, peek(addr), want, y);
         end
@@ -652,21 +699,22 @@ module sgof_dma_tb;
   // Tests
   // ---------------------------------------------------------------------------
   int unsigned widths[5] = '{17, 251, 501, 1001, 1920};
+  int unsigned size_widths[6] = '{1, 17, 251, 501, 1001, 1920};
 
   // Every element size and width on all five channels at once
   task automatic test_sizes(elem_size_e esize);
     int unsigned size;
     size = esize_bytes(esize);
     set_traffic(25, 20, 30);
-    for (int w = 0; w < 5; w++) begin
+    for (int w = 0; w < 6; w++) begin
       dma_cmd_t cmds[5];
       longint unsigned stride;
-      stride = round16(widths[w] * size) + 16 * (w + 1);
+      stride = round16(size_widths[w] * size) + 16 * (w + 1);
       for (int ch = 0; ch < 5; ch++) begin
         cmds[ch] = make_cmd(
             64'h1000_0000 + 64'h0100_0000 * longint'(w) + 64'h0010_0000 * longint'(ch),
             stride,
-            widths[w],
+            size_widths[w],
             3,
             esize
         );
@@ -678,7 +726,7 @@ module sgof_dma_tb;
         run_write(Wr1, cmds[3]);
         run_write(Wr2, cmds[4]);
       join
-      $display("width %0d, %0d-byte elements: pass", widths[w], size);
+      $display("width %0d, %0d-byte elements: pass", size_widths[w], size);
     end
   endtask
 
@@ -792,13 +840,13 @@ module sgof_dma_tb;
   task automatic test_cross_4k();
     dma_cmd_t window;
     set_traffic(20, 20, 20);
-    for (int e = 0; e < 3; e++) begin
+    for (int e = 0; e < 4; e++) begin
       elem_size_e esize;
       dma_cmd_t   cmds  [5];
-      esize = (e == 0) ? Elem1 : (e == 1) ? Elem4 : Elem8;
+      esize = elem_size_e'(e);
       for (int ch = 0; ch < 5; ch++) begin
         cmds[ch] = make_cmd(
-            64'h4000_0FC0 + 64'h0010_0000 * (3 * e + ch) - 64'h10 * ch,
+            64'h4000_0FC0 + 64'h0010_0000 * (5 * e + ch) - 64'h10 * ch,
             64'h1030 + 64'h10 * ch,
             widths[1+ch%3] / esize_bytes(
                 esize
@@ -815,13 +863,13 @@ module sgof_dma_tb;
         run_write(Wr2, cmds[4]);
       join
     end
-    window = make_cmd(64'h4100_0000, 64'h1000, 4096, 4, Elem1);
+    window = make_cmd(64'h4800_0000, 64'h1000, 4096, 4, Elem1);
     send_cmd(Fill, window);
     for (int page = 0; page < 3; page++) begin
       for (int offset = 1; offset <= 4; offset++) begin
         for (int beats = 1; beats <= 4; beats++) begin
           fill_req_t req;
-          req.addr  = 64'h4100_0000 + 64'h1000 * (page + 1) - 64'h10 * offset;
+          req.addr  = 64'h4800_0000 + 64'h1000 * (page + 1) - 64'h10 * offset;
           req.beats = beats;
           fill_queue.push_back(req);
         end
@@ -982,20 +1030,84 @@ module sgof_dma_tb;
       run_write(Wr1, make_cmd(64'h8b00_0000, 64'h0800, 251, 4, Elem8));
       run_write(Wr2, make_cmd(64'h8c00_0000, 64'h0800, 1001, 4, Elem1));
     join
+
+    // A stop of one cycle: every channel and the fill port keep discarding
+    // until their bursts have completed
+    send_cmd(Fill, window);
+    queue_fills(64'h8500_0000, 200, 1);
+    for (int ch = 0; ch < 5; ch++) begin
+      cmds[ch] = make_cmd(64'h8d00_0000 + 64'h0010_0000 * ch, 64'h4000, 1920, 8, Elem8);
+      if (ch < 2) begin
+        expect_read(ch, cmds[ch]);
+      end
+    end
+    fork
+      send_cmd(Rd0, cmds[0]);
+      send_cmd(Rd1, cmds[1]);
+      send_cmd(Wr0, cmds[2]);
+      send_cmd(Wr1, cmds[3]);
+      send_cmd(Wr2, cmds[4]);
+    join
+    for (int ch = Wr0; ch <= Wr2; ch++) begin
+      queue_write(ch, cmds[ch]);
+    end
+    repeat (900) @(posedge clk);
+    if (u_mem.reads_pending() == 0 || u_mem.writes_pending() == 0 || fill_bursts == 0) begin
+      $fatal(1, "stop pulse found %0d reads, %0d fills and %0d writes outstanding",
+             u_mem.reads_pending(), fill_bursts, u_mem.writes_pending());
+    end
+    for (int ch = 0; ch < NumCmd; ch++) begin
+      done_count[ch] = 0;
+    end
+    stop <= 1'b1;
+    @(posedge clk);
+    stop <= 1'b0;
+    fill_flush = 1;
+    wait_idle();
+    if (u_mem.reads_pending() != 0 || u_mem.writes_pending() != 0
+        || u_mem.w_beats_waiting() != 0) begin
+      $fatal(1, "idle with %0d reads, %0d writes and %0d W beats in the memory",
+             u_mem.reads_pending(), u_mem.writes_pending(), u_mem.w_beats_waiting());
+    end
+    for (int ch = 0; ch < NumCmd; ch++) begin
+      if (done_count[ch] != 0) begin
+        $fatal(1, "channel %0d reported done for a stopped command", ch);
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      rd_expect[ch].delete();
+    end
+    wr_refill = 1;
+    @(posedge clk);
+    send_cmd(Fill, window);
+    queue_fills(64'h8500_0000, 100, 1);
+    fork
+      run_read(Rd0, make_cmd(64'h8e00_0000, 64'h0800, 501, 4, Elem2));
+      run_read(Rd1, make_cmd(64'h8e10_0000, 64'h0800, 251, 4, Elem8));
+      run_write(Wr0, make_cmd(64'h8e20_0000, 64'h0800, 501, 4, Elem4));
+      run_write(Wr1, make_cmd(64'h8e30_0000, 64'h0800, 1001, 4, Elem2));
+      run_write(Wr2, make_cmd(64'h8e40_0000, 64'h0800, 1001, 4, Elem1));
+    join
+    wait_fills();
   endtask
 
   // Buffers ending exactly at 2^32, written and read back
   task automatic test_top_of_memory();
     dma_cmd_t bytes;
+    dma_cmd_t halves;
     dma_cmd_t words;
     set_traffic(20, 10, 10);
-    bytes = make_cmd(64'hFFF0_0000, 64'h1000, 1001, 256, Elem1);
-    words = make_cmd(64'hFFFF_8000, 64'h0800, 501, 16, Elem4);
-    if (bytes.win_hi != 33'h1_0000_0000 || words.win_hi != 33'h1_0000_0000) begin
+    bytes  = make_cmd(64'hFFF0_0000, 64'h1000, 1001, 256, Elem1);
+    halves = make_cmd(64'hFFFF_C000, 64'h0400, 501, 16, Elem2);
+    words  = make_cmd(64'hFFFF_8000, 64'h0800, 501, 16, Elem4);
+    if (bytes.win_hi != 33'h1_0000_0000 || halves.win_hi != 33'h1_0000_0000
+        || words.win_hi != 33'h1_0000_0000) begin
       $fatal(1, "window ends are not at 2^32");
     end
     run_write(Wr0, bytes);
     run_read(Rd0, bytes);
+    run_write(Wr1, halves);
+    run_read(Rd0, halves);
     run_write(Wr2, words);
     run_read(Rd1, words);
   endtask
@@ -1052,26 +1164,142 @@ module sgof_dma_tb;
     end
   endtask
 
+  // Random fill requests of the given sizes inside a window of 64 rows
+  task automatic queue_fills(longint unsigned base, int unsigned count, int unsigned min_beats);
+    for (int i = 0; i < int'(count); i++) begin
+      fill_req_t req;
+      req.beats = $urandom_range(4, min_beats);
+      req.addr  = base + 64'h800 * $urandom_range(63) + 16 * $urandom_range(121);
+      fill_queue.push_back(req);
+    end
+  endtask
+
+  task automatic wait_fills();
+    while (fill_queue.size() != 0 || fill_expect_data.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Fill bursts at 100 cycles of latency: 4-beat requests with the requester
+  // allowed more than MaxFillOut outstanding, so the DMA limit holds, then
+  // requests of 1 to 4 beats with AR and R gaps while both channels read
+  task automatic test_fill_outstanding();
+    real rate;
+    set_traffic(100, 0, 0);
+    fill_stall = 50;
+    fill_cap   = 2 * MaxFillOut;
+    send_cmd(Fill, make_cmd(64'hB000_0000, 64'h0800, 2048, 64, Elem1));
+    queue_fills(64'hB000_0000, 600, 4);
+    wait_fills();
+    rate = real'(fill_beats_seen) / real'(fill_last - fill_first + 1);
+    $display("fill: %0d beats at %0.3f per clock, at most %0d bursts outstanding",
+             fill_beats_seen, rate, fill_bursts_max);
+    if (fill_bursts_max != MaxFillOut) begin
+      $fatal(1, "fill: at most %0d bursts outstanding, expected %0d", fill_bursts_max, MaxFillOut);
+    end
+    if (rate < FillRateTarget) begin
+      $fatal(1, "fill: %0.3f beats per clock, below %0.2f", rate, FillRateTarget);
+    end
+
+    set_traffic(100, 20, 0);
+    fill_stall      = 50;
+    fill_cap        = MaxFillOut;
+    fill_bursts_max = 0;
+    queue_fills(64'hB000_0000, 600, 1);
+    fork
+      run_read(Rd0, make_cmd(64'hB100_0000, 64'h0800, 1001, 8, Elem2));
+      run_read(Rd1, make_cmd(64'hB200_0000, 64'h0800, 251, 8, Elem8));
+    join
+    wait_fills();
+    $display("fill: at most %0d bursts outstanding among channel reads", fill_bursts_max);
+    if (fill_bursts_max != MaxFillOut) begin
+      $fatal(1, "fill: at most %0d bursts outstanding, expected %0d", fill_bursts_max, MaxFillOut);
+    end
+  endtask
+
+  // First-pass mix at level 1 (2-byte I1 on R0, coarse flow on R1 at a
+  // quarter of the pixel rate) while fills keep MaxFillOut bursts outstanding
+  task automatic test_first_pass_fill_flood();
+    dma_cmd_t cmds[4];
+    real rate;
+    set_traffic(100, 0, 0);
+    rd_stall[1] = 75;
+    cmds[0] = make_cmd(64'hD000_0000, 64'h0500, 640, 8, Elem2);
+    cmds[1] = make_cmd(64'hD100_0000, 64'h0500, 320, 4, Elem4);
+    cmds[2] = make_cmd(64'hD200_0000, 64'h0A00, 640, 8, Elem4);
+    cmds[3] = make_cmd(64'hD300_0000, 64'h1400, 640, 8, Elem8);
+    send_cmd(Fill, make_cmd(64'hD400_0000, 64'h0800, 2048, 64, Elem1));
+    queue_fills(64'hD400_0000, 2000, 4);
+    fork
+      run_read(Rd0, cmds[0]);
+      run_read(Rd1, cmds[1]);
+      run_write(Wr0, cmds[2]);
+      run_write(Wr1, cmds[3]);
+    join
+    rate = real'(rd_seen[0]) / real'(rd_last[0] - rd_first[0] + 1);
+    $display("rd0: %0d elements at %0.3f per clock, fill: %0d beats, at most %0d bursts", rd_seen[0],
+             rate, fill_beats_seen, fill_bursts_max);
+    if (fill_queue.size() == 0) begin
+      $fatal(1, "fill: requests ran out before the channel traffic ended");
+    end
+    if (fill_bursts_max != MaxFillOut) begin
+      $fatal(1, "fill: at most %0d bursts outstanding, expected %0d", fill_bursts_max, MaxFillOut);
+    end
+    if (rate < RateTarget) begin
+      $fatal(1, "rd0: %0.3f elements per clock, below %0.2f", rate, RateTarget);
+    end
+    wait_fills();
+  endtask
+
+  // SLVERR on one fill burst, then stop and clean fills
+  task automatic test_bus_error_fill();
+    fill_req_t req;
+    longint unsigned addr;
+    set_traffic(30, 10, 10);
+    send_cmd(Fill, make_cmd(64'hC000_0000, 64'h0800, 2048, 64, Elem1));
+    queue_fills(64'hC000_0000, 12, 1);
+    addr      = 64'hC000_0000 + 64'h800 * 40 + 64'h230;
+    req.addr  = addr;
+    req.beats = 3;
+    fill_queue.push_back(req);
+    queue_fills(64'hC000_0000, 12, 1);
+    u_mem.r_err_addr  = addr;
+    u_mem.r_err_resp  = 2'b10;
+    u_mem.r_err_armed = 1;
+    expect_error(DmaErrBus, addr);
+    stop_and_drain();
+    if (u_mem.r_err_armed) begin
+      $fatal(1, "injected error never used");
+    end
+    send_cmd(Fill, make_cmd(64'hC000_0000, 64'h0800, 2048, 64, Elem1));
+    queue_fills(64'hC000_0000, 40, 1);
+    wait_fills();
+  endtask
+
   task automatic run_test(string name);
     case (name)
-      "sizes_1byte":     test_sizes(Elem1);
-      "sizes_4byte":     test_sizes(Elem4);
-      "sizes_8byte":     test_sizes(Elem8);
-      "later_pass_rate": test_later_pass_rate();
-      "all_channels":    test_all_channels(0);
-      "all_with_fill":   test_all_channels(1);
-      "first_pass_mix":  test_first_pass_mix();
-      "cross_4k":        test_cross_4k();
-      "fill_mixed":      test_fill_mixed();
-      "window_error":    test_window_error();
-      "bus_error_r_slv": test_bus_error("r", 2'b10);
-      "bus_error_r_dec": test_bus_error("r", 2'b11);
-      "bus_error_b_slv": test_bus_error("b", 2'b10);
-      "bus_error_b_dec": test_bus_error("b", 2'b11);
-      "stop_mid":        test_stop_mid();
-      "top_of_memory":   test_top_of_memory();
-      "reset_mid":       test_reset_mid();
-      default:           $fatal(1, "unknown test %s", name);
+      "sizes_1byte":           test_sizes(Elem1);
+      "sizes_2byte":           test_sizes(Elem2);
+      "sizes_4byte":           test_sizes(Elem4);
+      "sizes_8byte":           test_sizes(Elem8);
+      "later_pass_rate":       test_later_pass_rate();
+      "all_channels":          test_all_channels(0);
+      "all_with_fill":         test_all_channels(1);
+      "first_pass_mix":        test_first_pass_mix();
+      "first_pass_fill_flood": test_first_pass_fill_flood();
+      "cross_4k":              test_cross_4k();
+      "fill_mixed":            test_fill_mixed();
+      "fill_outstanding":      test_fill_outstanding();
+      "window_error":          test_window_error();
+      "bus_error_r_slv":       test_bus_error("r", 2'b10);
+      "bus_error_r_dec":       test_bus_error("r", 2'b11);
+      "bus_error_b_slv":       test_bus_error("b", 2'b10);
+      "bus_error_b_dec":       test_bus_error("b", 2'b11);
+      "bus_error_fill":        test_bus_error_fill();
+      "stop_mid":              test_stop_mid();
+      "top_of_memory":         test_top_of_memory();
+      "reset_mid":             test_reset_mid();
+      default:                 $fatal(1, "unknown test %s", name);
     endcase
   endtask
 
