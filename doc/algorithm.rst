@@ -282,3 +282,52 @@ The accuracy of the integer model against a float64 model of the same
 algorithm is measured by ``make test`` (``model_accuracy``) on the scene set
 of the verification plan. The float64 model builds its own pyramid from the
 frames without rounding, so the figures include the storage of the levels.
+
+The figures below were measured by ``make test`` (``model_accuracy``) at
+1280x800 with three levels, 16 iterations per level and ALPHA2 25600, over
+every level-0 pixel. Mean and max are the endpoint error of the integer model
+against float64, the floor is that of the float64 model with only the flow
+rounded to Q8.7 and the levels stored in Q8.8 (the quantization-only floor
+of the verification plan, section 2.2), and truth is the mean endpoint error
+of the integer model against the true motion. All figures are in pixels. The
+targets, mean 0.03 and max 0.25, apply to the fixed set.
+
+=================  =========  ======  ======  ==========  =========  ======
+Scene              Fixed set  Mean    Max     Floor mean  Floor max  Truth
+=================  =========  ======  ======  ==========  =========  ======
+acc_translate      yes        0.0049  0.0633  0.0038      0.0814     0.1059
+acc_rotate         yes        0.0049  0.0901  0.0039      0.1113     0.0950
+acc_zoom           yes        0.0049  0.1416  0.0039      0.0945     0.0998
+acc_mixed          yes        0.0050  0.0773  0.0040      0.0623     0.0990
+perf_translate     no         0.0050  0.1173  0.0038      0.3589     0.1090
+big_rotate_1deg    no         0.0109  1.4682  0.0073      0.6915     2.6928
+big_zoom_1p02      no         0.0112  1.0195  0.0073      0.5262     4.1834
+big_translate_8px  no         0.0121  1.7021  0.0082      1.4018     1.4987
+perf_rotate_4deg   no         0.0193  2.5983  0.0118      0.8390     28.167
+=================  =========  ======  ======  ==========  =========  ======
+
+Every scene of the fixed set meets both targets, with a largest maximum of
+0.142 px on ``acc_zoom``, where the 8-bit levels gave 0.56 to 1.08 px
+(section 4.2). The floor is not a lower bound pixel by pixel: it rounds the
+flow half up after every iteration, where the engine dithers, and its maximum
+lies above the model's on ``acc_translate``, ``acc_rotate`` and
+``perf_translate``. ``perf_translate`` (1.7 px of motion) also meets both
+targets. The four larger motions miss the maximum target with 1.0 to 2.6 px,
+while their means stay at 0.011 to 0.019 px. Their motion, up to 8 px
+(``big_translate_8px``), about 13 px (``big_rotate_1deg``), about 15 px
+(``big_zoom_1p02``) and about 50 px (``perf_rotate_4deg``) at the corners,
+lies beyond the range that three levels track, so the float64 solution itself
+is far from the true motion (mean 1.5 to 28 px) and the integer model follows
+a poorly conditioned solution.
+
+The motion range was measured with the model by ``dv/model/accuracy.py
+--motion-range``, which is not part of ``make test``. It runs the
+``acc_translate`` texture at 1280x800 with three levels, 16 iterations and
+ALPHA2 25600, translated by (t, 0) for t from 0.5 to 12 px in steps of
+0.5 px, and counts a translation as tracked while the mean endpoint error of
+the integer model against the true motion is below 0.25 px. The integer
+model tracks translations up to 6.5 px along x: the mean error stays between
+0.070 and 0.176 px up to 6.5 px, and is 0.273 px at 7 px, 0.605 px at 7.5 px
+and 1.499 px at 8 px. The float64 model gives the same means within
+0.001 px, so the limit is the capture range of the algorithm (6.5 px is
+about 1.6 px at the coarsest of three levels), not its integer arithmetic.

@@ -83,6 +83,14 @@ def image_rows(image):
     return [np.ascontiguousarray(image[y]).astype(np.uint8).tobytes() for y in range(image.shape[0])]
 
 
+def sample_rows(level):
+    # Pyramid level 1 and up: Q8.8 samples, two bytes each, little-endian
+    level = np.asarray(level)
+    if level.size and (level.min() < 0 or level.max() > model.SAMPLE_MAX):
+        raise SystemExit("gen_case: pyramid sample outside 16 bits")
+    return [np.ascontiguousarray(level[y]).astype("<u2").tobytes() for y in range(level.shape[0])]
+
+
 def flow_rows(words):
     return [np.ascontiguousarray(words[y]).astype("<u4").tobytes() for y in range(words.shape[0])]
 
@@ -367,8 +375,8 @@ def write_case(args, scene, levels, iters, width, height, frame_list, jobs, layo
     if layout["preload_pyramid"] and sizes:
         pyramid = model.build_pyramid(frame_list[0], levels)
         for level, (offset, stride) in model.pyramid_offsets(width, height, levels).items():
-            memory.rows(layout["pyr_bases"][0] + offset, stride, image_rows(pyramid[level]),
-                        sizes[level][0], PAD_BYTE)
+            memory.rows(layout["pyr_bases"][0] + offset, stride, sample_rows(pyramid[level]),
+                        model.SAMPLE_BYTES * sizes[level][0], PAD_BYTE)
     if not args.no_fill:
         for job in jobs:
             if job["result"] != model.RESULT_DONE:
@@ -398,7 +406,7 @@ def write_case(args, scene, levels, iters, width, height, frame_list, jobs, layo
         if job["new_pyr"] is not None:
             for level, (offset, stride) in model.pyramid_offsets(width, height, levels).items():
                 pyr_file.rows(regs[model.REG_NEW_PYR_BASE] + offset, stride,
-                              image_rows(job["new_pyr"][level - 1]), sizes[level][0])
+                              sample_rows(job["new_pyr"][level - 1]), model.SAMPLE_BYTES * sizes[level][0])
         pyr_file.close()
 
     # Parameters
@@ -431,7 +439,7 @@ def write_case(args, scene, levels, iters, width, height, frame_list, jobs, layo
         ("top_buffer", args.top_buffer or "none"),
         ("break", args.break_rule or "none"),
     ]
-    lines += [(f"cover_{key}", count) for key, count in layout["cover"].items()]
+    lines += [(f"cover_{key}", layout["cover"].get(key, 0)) for key in COVER_KEYS]
     if first["reasons"]:
         lines.append(("invalid_reason", "; ".join(first["reasons"]).replace(" ", "_")))
     with open(os.path.join(out, "params.txt"), "w") as handle:

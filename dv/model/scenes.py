@@ -63,6 +63,8 @@ SCENES = {scene.name: scene for scene in [
     _accuracy("big_translate_8px", "translation (+8, 0) px", translate=(8.0, 0.0)),
     _accuracy("perf_rotate_4deg", "rotation 4 deg", angle=4.0),
     _accuracy("perf_translate", "translation (+1.5, +0.75) px", translate=(1.5, 0.75)),
+    _accuracy("perf_noise_pair", "independent uniform noise frames, no motion to find", kind="noise",
+              noise=0.0),
 
     # Small test scenes
     Scene("translate", translate=(1.3, -0.7), note="textured plane, translation"),

@@ -17,6 +17,15 @@ HEIGHT_MAX   = 4095
 COARSEST_MIN = 16
 ALPHA2_MASK  = (1 << 24) - 1
 
+# Sample and gradient formats (algorithm sections 2, 3.2, 3.3)
+PIXEL_MAX      = 255
+SAMPLE_FRAC    = 8
+SAMPLE_MAX     = (1 << 16) - 1      # unsigned Q8.8
+SAMPLE_BYTES   = 2                  # bytes of a stored pyramid sample, little-endian
+GRAD_SHIFT     = 6                  # Gx, Gy, Gt (8 fractional bits) to Ex, Ey, Et (4)
+GRAD_BITS      = 13
+FRAME_GRAD_MAX = 4080               # largest abs(Ex) that samples up to 256 * 255 give
+
 RESULT_DONE         = 0
 RESULT_INVALID      = 1
 RESULT_BUS_ERROR    = 2
@@ -83,8 +92,24 @@ def r16(n):
 # Pyramid
 # -----------------------------------------------------------------------------
 
-def pyr_down(img):
-    img = _i64(img)
+def frame_samples(frame):
+    # Level 0 as the engine reads it: 256 * frame, unsigned Q8.8
+    frame = _i64(frame)
+    if frame.size and (frame.min() < 0 or frame.max() > PIXEL_MAX):
+        raise ValueError("frame pixel outside 0..255")
+    return frame << SAMPLE_FRAC
+
+
+def _check_samples(level, what):
+    level = _i64(level)
+    if level.size and (level.min() < 0 or level.max() > SAMPLE_MAX):
+        raise ValueError(f"{what} sample outside 0..65535 (Q8.8)")
+    return level
+
+
+def pyr_down(samples):
+    # One pyramid step on Q8.8 samples, result Q8.8 (uint16)
+    img = _check_samples(samples, "pyramid input")
     height, width = img.shape
     kernel = _i64(BINOMIAL)
 
@@ -99,14 +124,24 @@ def pyr_down(img):
     for j in range(5):
         total += kernel[j] * rows[np.clip(2 * ys + j - 2, 0, height - 1), :]
 
-    return ((total + 128) >> 8).astype(np.uint8)
+    return ((total + 128) >> 8).astype(np.uint16)
 
 
 def build_pyramid(frame, levels):
-    pyramid = [np.asarray(frame, dtype=np.uint8)]
+    # Level 0 is the 8-bit frame (uint8), levels 1 and up are Q8.8 samples (uint16)
+    samples = frame_samples(frame)
+    pyramid = [np.asarray(frame).astype(np.uint8)]
     for _ in range(1, levels):
-        pyramid.append(pyr_down(pyramid[-1]))
+        pyramid.append(pyr_down(samples))
+        samples = pyramid[-1]
     return pyramid
+
+
+def level_samples(pyramid, level):
+    # Q8.8 samples of one level of a pyramid as build_pyramid returns it
+    if level == 0:
+        return frame_samples(pyramid[0])
+    return _check_samples(pyramid[level], f"level {level}")
 
 
 # -----------------------------------------------------------------------------
@@ -140,7 +175,8 @@ def upsample(cu, cv, width, height, stats=None):
 # -----------------------------------------------------------------------------
 
 def warp(i2, wu, wv):
-    i2 = _i64(i2)
+    # i2 in Q8.8, result J in Q8.8
+    i2 = _check_samples(i2, "I2")
     height, width = i2.shape
     ygrid, xgrid = np.mgrid[0:height, 0:width].astype(np.int64)
     big_x = xgrid * 128 + _i64(wu)
@@ -155,7 +191,7 @@ def warp(i2, wu, wv):
     yb = np.clip(iy + 1, 0, height - 1)
     p = ((128 - fx) * (128 - fy) * i2[ya, xa] + fx * (128 - fy) * i2[ya, xb]
          + (128 - fx) * fy * i2[yb, xa] + fx * fy * i2[yb, xb])
-    return (p + 2048) >> 12
+    return (p + 8192) >> 14
 
 
 # -----------------------------------------------------------------------------
@@ -170,17 +206,34 @@ def _shift_edge(a, dx, dy):
     return a[np.ix_(ys, xs)]
 
 
-def gradients(i1, j):
-    a = 4 * _i64(i1)
-    b = _i64(j)
+def gradient_sums(i1, j):
+    # Exact Gx, Gy, Gt of Q8.8 samples A = I1 and B = J, 19 signed bits
+    a = _check_samples(i1, "I1")
+    b = _check_samples(j, "J")
     a00, a10, a01, a11 = (_shift_edge(a, 0, 0), _shift_edge(a, 1, 0),
                           _shift_edge(a, 0, 1), _shift_edge(a, 1, 1))
     b00, b10, b01, b11 = (_shift_edge(b, 0, 0), _shift_edge(b, 1, 0),
                           _shift_edge(b, 0, 1), _shift_edge(b, 1, 1))
-    ex = a10 - a00 + a11 - a01 + b10 - b00 + b11 - b01
-    ey = a01 - a00 + a11 - a10 + b01 - b00 + b11 - b10
-    et = b00 - a00 + b10 - a10 + b01 - a01 + b11 - a11
-    return ex, ey, et
+    gx = a10 - a00 + a11 - a01 + b10 - b00 + b11 - b01
+    gy = a01 - a00 + a11 - a10 + b01 - b00 + b11 - b10
+    gt = b00 - a00 + b10 - a10 + b01 - a01 + b11 - a11
+    return gx, gy, gt
+
+
+def round_gradient(g):
+    return sat(rnd(g, GRAD_SHIFT), GRAD_BITS)
+
+
+def gradients(i1, j, stats=None):
+    # Ex, Ey, Et = sat(rnd(G, 6), 13) from Q8.8 I1 and J
+    sums = gradient_sums(i1, j)
+    out = tuple(round_gradient(g) for g in sums)
+    if stats is not None:
+        wide = [rnd(g, GRAD_SHIFT) for g in sums]
+        _count(stats, "grad_sat", (out[0] != wide[0]) | (out[1] != wide[1]) | (out[2] != wide[2]))
+        _count(stats, "grad_extreme", (np.abs(out[0]) >= FRAME_GRAD_MAX)
+               | (np.abs(out[1]) >= FRAME_GRAD_MAX))
+    return out
 
 
 # -----------------------------------------------------------------------------
@@ -329,15 +382,17 @@ def jacobi(u, v, ex, ey, c, e, m, k, stats=None):
 # Level and job
 # -----------------------------------------------------------------------------
 
-def level_terms(i1, i2, wu, wv, alpha2):
+def level_terms(i1, i2, wu, wv, alpha2, stats=None):
+    # i1, i2 are the Q8.8 samples of the level
     j = warp(i2, wu, wv)
-    ex, ey, et = gradients(i1, j)
+    ex, ey, et = gradients(i1, j, stats)
     c, e, m = invariants(ex, ey, et, wu, wv, alpha2)
     return ex, ey, c, e, m
 
 
 def run_level(i1, i2, wu, wv, alpha2, iters, stats=None):
-    ex, ey, c, e, m = level_terms(i1, i2, wu, wv, alpha2)
+    # i1, i2 are the Q8.8 samples of the level (level_samples)
+    ex, ey, c, e, m = level_terms(i1, i2, wu, wv, alpha2, stats)
     records = pack_record(ex, ey, c, e, m)
     if stats is not None:
         height, width = ex.shape
@@ -346,7 +401,6 @@ def run_level(i1, i2, wu, wv, alpha2, iters, stats=None):
         big_y = ygrid * 128 + _i64(wv)
         _count(stats, "warp_outside", (big_x < 0) | (big_y < 0) | (big_x > 128 * (width - 1))
                | (big_y > 128 * (height - 1)))
-        _count(stats, "grad_extreme", (np.abs(ex) == 4080) | (np.abs(ey) == 4080))
         _count(stats, "alpha2_only", (ex == 0) & (ey == 0))
     u = _i64(wu).copy()
     v = _i64(wv).copy()
@@ -388,7 +442,7 @@ def normalize_desc(desc):
 
 def run_job(prev_pyr, new_frame, desc, pyr_levels, stats=None):
     desc = normalize_desc(desc)
-    new_frame = np.asarray(new_frame, dtype=np.uint8)
+    new_frame = np.asarray(new_frame)
     height, width = new_frame.shape
     if (width, height) != (desc["width"], desc["height"]):
         raise ValueError("frame shape does not match the descriptor size")
@@ -398,14 +452,13 @@ def run_job(prev_pyr, new_frame, desc, pyr_levels, stats=None):
     if desc["pyramid_only"]:
         return result
 
-    prev_pyr = [np.asarray(level, dtype=np.uint8) for level in prev_pyr]
     if len(prev_pyr) < pyr_levels:
         raise ValueError("previous pyramid has fewer levels than PYR_LEVELS")
 
     u = v = None
     for level in range(pyr_levels - 1, -1, -1):
-        i1 = prev_pyr[level]
-        i2 = new_pyr[level]
+        i1 = level_samples(prev_pyr, level)
+        i2 = level_samples(new_pyr, level)
         level_height, level_width = i2.shape
         if i1.shape != i2.shape:
             raise ValueError(f"level {level} of the previous pyramid has the wrong size")
@@ -426,9 +479,14 @@ def run_job(prev_pyr, new_frame, desc, pyr_levels, stats=None):
 # Buffers and descriptor checks
 # -----------------------------------------------------------------------------
 
+def pyramid_stride(level_width):
+    return r16(SAMPLE_BYTES * level_width)
+
+
 def pyramid_size(width, height, levels):
+    # Bytes of a pyramid buffer: levels 1 and up, two bytes a sample, rows padded to 16
     sizes = level_sizes(width, height, levels)
-    return sum(r16(w) * h for w, h in sizes[1:])
+    return sum(pyramid_stride(w) * h for w, h in sizes[1:])
 
 
 def pyramid_offsets(width, height, levels):
@@ -437,8 +495,8 @@ def pyramid_offsets(width, height, levels):
     for level, (w, h) in enumerate(level_sizes(width, height, levels)):
         if level == 0:
             continue
-        offsets[level] = (offset, r16(w))
-        offset += r16(w) * h
+        offsets[level] = (offset, pyramid_stride(w))
+        offset += pyramid_stride(w) * h
     return offsets
 
 

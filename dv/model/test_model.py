@@ -3,7 +3,10 @@
 # test_model.py : self-checks of the integer and float models
 # =============================================================================
 
+import contextlib
+import io
 import os
+import shutil
 import sys
 import tempfile
 import traceback
@@ -13,6 +16,8 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import accuracy              # noqa: E402
+import flow_error            # noqa: E402
 import gen_case              # noqa: E402
 import scenes                # noqa: E402
 import sgof_float            # noqa: E402
@@ -129,19 +134,70 @@ def test_pyramid_against_scipy():
     rng = rng_for("pyramid")
     kernel = np.outer([1, 4, 6, 4, 1], [1, 4, 6, 4, 1]).astype(np.int64)
     for height, width in [(64, 64), (17, 9), (33, 50), (1, 1), (2, 7), (800, 1280)]:
-        image = rng.integers(0, 256, (height, width)).astype(np.uint8)
-        full = ndimage.convolve(image.astype(np.int64), kernel, mode="nearest")
-        expected = (full[::2, ::2] + 128) >> 8
-        got = model.pyr_down(image)
-        assert got.shape == ((height + 1) // 2, (width + 1) // 2)
-        assert np.array_equal(got, expected), f"{width}x{height}"
+        for top in (255 * 256, 65535):
+            samples = rng.integers(0, top + 1, (height, width))
+            full = ndimage.convolve(samples, kernel, mode="nearest")
+            expected = (full[::2, ::2] + 128) >> 8
+            got = model.pyr_down(samples)
+            assert got.shape == ((height + 1) // 2, (width + 1) // 2)
+            assert got.dtype == np.uint16, f"level dtype {got.dtype}"
+            assert np.array_equal(got, expected), f"{width}x{height}, samples to {top}"
+
+
+@test
+def test_pyramid_rounding_by_hand():
+    # Output (2, 2) of a 9x9 level takes source columns and rows 2 to 6, no clamping.
+    # One sample s at (x 2, y 5) has weight k[0] * k[3] = 4, so S = 4 s and out = (4 s + 128) >> 8.
+    for s, want in ((31, 0), (32, 1), (95, 1), (96, 2), (65535, 1024)):
+        level = np.zeros((9, 9), dtype=np.int64)
+        level[5, 2] = s
+        got = model.pyr_down(level)
+        assert got[2, 2] == want, f"s {s}: out {got[2, 2]}, expected {want}"
+    # The largest sample passes unchanged and never overflows 16 bits
+    assert np.all(model.pyr_down(np.full((7, 10), 65535)) == 65535)
+    assert np.all(model.pyr_down(np.zeros((7, 10), dtype=np.int64)) == 0)
+    try:
+        model.pyr_down(np.full((4, 4), 65536))
+    except ValueError:
+        pass
+    else:
+        raise AssertionError("a sample above 16 bits must be refused")
+
+
+@test
+def test_pyramid_level1_exact():
+    # Level 1 is the exact weighted sum of the frame: pixel 255 at (4, 4) of a 9x9 frame gives
+    # 36 * 255 = 9180 at (2, 2) (k[2] * k[2]) and 6 * 255 = 1530 at (1, 2) (k[4] * k[2]), in Q8.8.
+    frame = np.zeros((9, 9), dtype=np.uint8)
+    frame[4, 4] = 255
+    pyramid = model.build_pyramid(frame, 3)
+    assert pyramid[0].dtype == np.uint8 and np.array_equal(pyramid[0], frame)
+    assert pyramid[1].dtype == np.uint16 and pyramid[1].shape == (5, 5)
+    assert pyramid[1][2, 2] == 9180 and pyramid[1][2, 1] == 1530 and pyramid[1][2, 0] == 0
+    # Level 2 from the Q8.8 level 1, against a scalar loop with clamped indices
+    k = model.BINOMIAL
+    level1 = pyramid[1].astype(np.int64)
+    for y in range(3):
+        for x in range(3):
+            s = sum(k[i] * k[j] * int(level1[min(max(2 * y + j - 2, 0), 4), min(max(2 * x + i - 2, 0), 4)])
+                    for i in range(5) for j in range(5))
+            assert pyramid[2][y, x] == (s + 128) >> 8, f"level 2 ({x}, {y})"
+    # Exact on any frame: level 1 equals the convolution of the frame itself, no rounding at all
+    from scipy import ndimage
+    rng = rng_for("pyramid-exact")
+    frame = rng.integers(0, 256, (37, 52)).astype(np.uint8)
+    kernel = np.outer(k, k).astype(np.int64)
+    exact = ndimage.convolve(frame.astype(np.int64), kernel, mode="nearest")[::2, ::2]
+    assert np.array_equal(model.build_pyramid(frame, 2)[1], exact)
+    white = model.build_pyramid(np.full((40, 33), 255, dtype=np.uint8), 4)
+    assert all(np.all(level == 255 * 256) for level in white[1:])
 
 
 @test
 def test_pyramid_extremes():
     for value in (0, 255):
         image = np.full((31, 45), value, dtype=np.uint8)
-        assert np.all(model.pyr_down(image) == value)
+        assert np.all(model.pyr_down(model.frame_samples(image)) == 256 * value)
 
 
 @test
@@ -166,7 +222,7 @@ def test_warp_against_bilinear():
     from scipy import ndimage
     rng = rng_for("warp")
     height, width = 37, 53
-    i2 = rng.integers(0, 256, (height, width)).astype(np.uint8)
+    i2 = rng.integers(0, 65536, (height, width))
     for spread in (64, 700, 32768):
         wu = rng.integers(-spread, spread, (height, width))
         wv = rng.integers(-spread, spread, (height, width))
@@ -176,39 +232,120 @@ def test_warp_against_bilinear():
         ys, xs = np.mgrid[0:height, 0:width]
         sample = ndimage.map_coordinates(i2.astype(np.float64), [ys + wv / 128.0, xs + wu / 128.0],
                                          order=1, mode="nearest")
-        assert j.min() >= 0 and j.max() <= 1020
-        error = np.abs(j - 4.0 * sample).max()
-        assert error <= 0.5 + 1e-9, f"spread {spread}: error {error}"
+        assert j.min() >= 0 and j.max() <= 65535
+        error = np.abs(j - sample).max()
+        assert error <= 0.5 + 1e-6, f"spread {spread}: error {error}"
+
+
+@test
+def test_warp_by_hand():
+    # One row [0, s]; flow wu = 1 (1/128 px) at pixel 0: fx = 1, fy = 0, so P = 127 * 128 * 0 + 1 * 128 * s
+    # and J = (128 s + 8192) >> 14: s = 63 gives 0, s = 64 gives 1 (half up), s = 192 gives 2.
+    for s, want in ((63, 0), (64, 1), (191, 1), (192, 2), (65535, 512)):
+        i2 = np.array([[0, s]] * 2)
+        j = model.warp(i2, np.array([[1, 0]] * 2), np.zeros((2, 2), dtype=np.int64))
+        assert j[0, 0] == want, f"s {s}: J {j[0, 0]}, expected {want}"
+    # Half a pixel right of grey 1.0 and grey 2.0 in Q8.8: 384 (1.5 grey)
+    i2 = np.array([[256, 512, 768]] * 2)
+    j = model.warp(i2, np.full((2, 3), 64), np.zeros((2, 3), dtype=np.int64))
+    assert list(j[0]) == [384, 640, 768], f"J {list(j[0])}"
+    # A Q8.8 sample is kept whole at zero flow, and the top sample never overflows
+    rng = rng_for("warp-hand")
+    i2 = rng.integers(0, 65536, (5, 6))
+    assert np.array_equal(model.warp(i2, np.zeros((5, 6), dtype=np.int64), np.zeros((5, 6), dtype=np.int64)),
+                          i2)
+    top = np.full((5, 6), 65535)
+    assert np.all(model.warp(top, rng.integers(-300, 300, (5, 6)), rng.integers(-300, 300, (5, 6))) == 65535)
+    # Outside the level the texels are clamped: far left and above gives I2(0, 0)
+    j = model.warp(i2, np.full((5, 6), -32768), np.full((5, 6), -32768))
+    assert np.all(j == i2[0, 0])
 
 
 @test
 def test_gradients_scalar():
     rng = rng_for("gradients")
     height, width = 6, 9
-    i1 = rng.choice([0, 255, 17, 200], (height, width)).astype(np.uint8)
-    j = rng.choice([0, 1020, 3, 511], (height, width))
-    ex, ey, et = model.gradients(i1, j)
-    for y in range(height):
-        for x in range(width):
-            xp, yp = min(x + 1, width - 1), min(y + 1, height - 1)
+    for trial in range(4):
+        if trial < 2:
+            i1 = rng.choice([0, 65535, 17 * 256 + 3, 200 * 256, 31, 32, 33], (height, width))
+            j = rng.choice([0, 65535, 65280, 3, 511, 32], (height, width))
+        else:
+            i1 = rng.integers(0, 65536, (height, width))
+            j = rng.integers(0, 65536, (height, width))
+        ex, ey, et = model.gradients(i1, j)
+        for y in range(height):
+            for x in range(width):
+                xp, yp = min(x + 1, width - 1), min(y + 1, height - 1)
 
-            def a(px, py):
-                return 4 * int(i1[py, px])
+                def a(px, py):
+                    return int(i1[py, px])
 
-            def b(px, py):
-                return int(j[py, px])
+                def b(px, py):
+                    return int(j[py, px])
 
-            gx = a(xp, y) - a(x, y) + a(xp, yp) - a(x, yp) + b(xp, y) - b(x, y) + b(xp, yp) - b(x, yp)
-            gy = a(x, yp) - a(x, y) + a(xp, yp) - a(xp, y) + b(x, yp) - b(x, y) + b(xp, yp) - b(xp, y)
-            gt = b(x, y) - a(x, y) + b(xp, y) - a(xp, y) + b(x, yp) - a(x, yp) + b(xp, yp) - a(xp, yp)
-            assert (ex[y, x], ey[y, x], et[y, x]) == (gx, gy, gt), f"({x}, {y})"
-    assert max(np.abs(ex).max(), np.abs(ey).max(), np.abs(et).max()) <= 4080
+                gx = a(xp, y) - a(x, y) + a(xp, yp) - a(x, yp) + b(xp, y) - b(x, y) + b(xp, yp) - b(x, yp)
+                gy = a(x, yp) - a(x, y) + a(xp, yp) - a(xp, y) + b(x, yp) - b(x, y) + b(xp, yp) - b(xp, y)
+                gt = b(x, y) - a(x, y) + b(xp, y) - a(xp, y) + b(x, yp) - a(x, yp) + b(xp, yp) - a(xp, yp)
+                want = tuple(s_sat(s_rnd(g, 6), 13) for g in (gx, gy, gt))
+                assert (ex[y, x], ey[y, x], et[y, x]) == want, f"trial {trial} ({x}, {y})"
+        assert min(ex.min(), ey.min(), et.min()) >= -4096 and max(ex.max(), ey.max(), et.max()) <= 4095
+
+
+@test
+def test_gradient_rounding_by_hand():
+    # A = [[0, s], [0, 0]], B = 0: at (0, 0) Gx = s, Gy = -s, Gt = -s, rounded by 6 bits half up.
+    for s, want_x, want_y in ((31, 0, 0), (32, 1, 0), (33, 1, -1), (95, 1, -1), (96, 2, -1), (97, 2, -2)):
+        a = np.array([[0, s], [0, 0]])
+        ex, ey, et = model.gradients(a, np.zeros((2, 2), dtype=np.int64))
+        assert (ex[0, 0], ey[0, 0], et[0, 0]) == (want_x, want_y, want_y), \
+            f"s {s}: {(ex[0, 0], ey[0, 0], et[0, 0])}, expected {(want_x, want_y, want_y)}"
+    # Rounding by 6 bits on single sums, both signs
+    g = np.array([-97, -96, -33, -32, 0, 31, 32, 262111, 262112, 262140, -262140])
+    assert list(model.round_gradient(g)) == [-2, -1, -1, 0, 0, 0, 1, 4095, 4095, 4095, -4096]
+
+
+@test
+def test_gradient_saturation():
+    # A = B = [[0, 65535], [0, 65535]]: Gx = 4 * 65535 = 262140 at x = 0, rnd gives 4096, saturated to 4095
+    a = np.array([[0, 65535], [0, 65535]])
+    stats = {}
+    ex, ey, et = model.gradients(a, a, stats)
+    assert ex[0, 0] == 4095 and ex[1, 0] == 4095 and ex[0, 1] == 0, f"Ex {ex.tolist()}"
+    assert np.all(ey == 0) and np.all(et == 0)
+    assert stats["grad_sat"] == 2 and stats["grad_extreme"] == 2, f"stats {stats}"
+    # The same step downwards is -4096, inside 13 bits, not saturated
+    stats = {}
+    ex, _, _ = model.gradients(a[:, ::-1].copy(), a[:, ::-1].copy(), stats)
+    assert ex[0, 0] == -4096, f"Ex {ex.tolist()}"
+    assert stats["grad_sat"] == 0 and stats["grad_extreme"] == 2, f"stats {stats}"
+    # Gt saturates as well: B all 65535, A zero gives Gt = 262140
+    stats = {}
+    _, _, et = model.gradients(np.zeros((2, 2), dtype=np.int64), np.full((2, 2), 65535), stats)
+    assert np.all(et == 4095) and stats["grad_sat"] == 4 and stats["grad_extreme"] == 0
+
+
+@test
+def test_gradient_saturation_unreachable_in_jobs():
+    # In a job B = J never exceeds 255 * 256 (frames and built levels), while A of a stored previous
+    # level can be any 16-bit value. Every 2x2 block of such extremes stays within 4088, unsaturated.
+    values_a = (0, 65535)
+    values_b = (0, 65280)
+    peak = 0
+    for code in range(256):
+        bits = [(code >> n) & 1 for n in range(8)]
+        a = np.array([[values_a[bits[0]], values_a[bits[1]]], [values_a[bits[2]], values_a[bits[3]]]])
+        b = np.array([[values_b[bits[4]], values_b[bits[5]]], [values_b[bits[6]], values_b[bits[7]]]])
+        stats = {}
+        ex, ey, et = model.gradients(a, b, stats)
+        assert stats["grad_sat"] == 0, f"block {code} saturates"
+        peak = max(peak, int(np.abs(ex).max()), int(np.abs(ey).max()))
+    assert peak == 4088, f"largest gradient {peak}"
 
 
 @test
 def test_gradient_range_reached():
-    i1 = np.array([[0, 255], [0, 255]], dtype=np.uint8)
-    j = np.array([[0, 1020], [0, 1020]])
+    i1 = model.frame_samples(np.array([[0, 255], [0, 255]], dtype=np.uint8))
+    j = np.array([[0, 65280], [0, 65280]])
     ex, _, _ = model.gradients(i1, j)
     assert ex[0, 0] == 4080
 
@@ -384,14 +521,18 @@ def test_job_levels_chain():
     assert np.array_equal(u, output["levels"][0][0]) and np.array_equal(v, output["levels"][0][1])
     i1 = model.build_pyramid(first, 3)
     i2 = model.build_pyramid(second, 3)
+    assert np.array_equal(model.level_samples(i1, 0), 256 * first.astype(np.int64))
     cu, cv, _ = model.run_level(i1[2], i2[2], np.zeros((12, 16), dtype=np.int64),
                                 np.zeros((12, 16), dtype=np.int64), 25600, 2)
     assert np.array_equal(cu, output["levels"][2][0])
     wu, wv = model.upsample(output["levels"][1][0], output["levels"][1][1], 64, 48)
-    fu, fv, records = model.run_level(i1[0], i2[0], wu, wv, 25600, 5)
+    fu, fv, records = model.run_level(256 * first.astype(np.int64), 256 * second.astype(np.int64),
+                                      wu, wv, 25600, 5)
     assert np.array_equal(fu, u) and np.array_equal(fv, v)
     assert np.array_equal(records, output["records"][0])
     assert [level.shape for level in output["new_pyr"]] == [(24, 32), (12, 16)]
+    assert all(level.dtype == np.uint16 for level in output["new_pyr"])
+    assert np.array_equal(output["new_pyr"][0], i2[1]) and np.array_equal(output["new_pyr"][1], i2[2])
 
 
 @test
@@ -416,7 +557,8 @@ def test_pyramid_only_job():
     regs[model.REG_TAG] = 1 << 16
     output = model.run_job([], frame, regs, 3)
     assert output["flow"] is None
-    assert np.array_equal(output["new_pyr"][1], model.pyr_down(model.pyr_down(frame)))
+    samples = 256 * frame.astype(np.int64)
+    assert np.array_equal(output["new_pyr"][1], model.pyr_down(model.pyr_down(samples)))
 
 
 @test
@@ -441,7 +583,8 @@ def test_float_model_basics():
     assert np.allclose(sgof_float.pyr_down(np.full((9, 8), 77.0)), 77.0)
     assert np.allclose(sgof_float.neighbour_average(np.full((6, 6), 3.5)), 3.5)
     ex, ey, et = sgof_float.gradients(image, image)
-    int_ex, int_ey, int_et = model.gradients(image.astype(np.uint8), 4 * image.astype(np.int64))
+    samples = model.frame_samples(image.astype(np.uint8))
+    int_ex, int_ey, int_et = model.gradients(samples, samples)
     assert np.allclose(ex * 16, int_ex) and np.allclose(ey * 16, int_ey) and np.allclose(et * 16, int_et)
     u, v = sgof_float.run_job(image, image, 25600, [4, 4], 2)
     assert np.abs(u).max() < 1e-12 and np.abs(v).max() < 1e-12
@@ -540,6 +683,36 @@ def read_image(memory, base, stride, width, height):
                     dtype=np.uint8)
 
 
+def read_samples(memory, base, stride, width, height):
+    # 16-bit little-endian samples
+    return np.array([[memory[base + y * stride + 2 * x] | memory[base + y * stride + 2 * x + 1] << 8
+                      for x in range(width)] for y in range(height)], dtype=np.int64)
+
+
+@test
+def test_pyramid_layout():
+    # Stride R16(2 W_l), levels packed from offset 0 (Interface Datasheet 5.2)
+    assert model.pyramid_size(1280, 800, 3) == 512_000 + 128_000
+    assert model.pyramid_offsets(1280, 800, 3) == {1: (0, 1280), 2: (512_000, 640)}
+    # 1001x17: W1 501, H1 9, stride R16(1002) = 1008; W2 251, H2 5, stride R16(502) = 512
+    assert model.pyramid_offsets(1001, 17, 3) == {1: (0, 1008), 2: (9072, 512)}
+    assert model.pyramid_size(1001, 17, 3) == 9072 + 2560
+    # 1920x1080, four levels: 1920 * 540 + 960 * 270 + 480 * 135
+    assert model.pyramid_size(1920, 1080, 4) == 1_036_800 + 259_200 + 64_800
+    assert model.pyramid_offsets(1920, 1080, 4)[3] == (1_036_800 + 259_200, 480)
+    # 17x16 two levels: W1 9, stride R16(18) = 32, H1 8
+    assert model.pyramid_size(17, 16, 2) == 256
+    assert model.pyramid_size(640, 480, 1) == 0 and model.pyramid_offsets(640, 480, 1) == {}
+    # The buffer-end rule uses the 16-bit size: 64x64, three levels, 64 * 32 + 32 * 16 = 2560 bytes
+    assert model.pyramid_size(64, 64, 3) == 2560
+    for name, offset in (("prev_pyr", model.REG_PREV_PYR_BASE), ("new_pyr", model.REG_NEW_PYR_BASE)):
+        regs = base_regs()
+        regs[offset] = (1 << 32) - 2560
+        assert model.validate(regs, 3, 1280)[0] == model.RESULT_DONE, f"{name} may end at 2^32"
+        regs[offset] += 16
+        assert model.validate(regs, 3, 1280)[0] == model.RESULT_INVALID, f"{name} ends past 2^32"
+
+
 @test
 def test_case_files_round_trip():
     with tempfile.TemporaryDirectory() as folder:
@@ -561,9 +734,16 @@ def test_case_files_round_trip():
         width, height = 40, 34
         prev = read_image(memory, first[model.REG_PREV_BASE], first[model.REG_PREV_STRIDE], width, height)
         new = read_image(memory, first[model.REG_NEW_BASE], first[model.REG_NEW_STRIDE], width, height)
+        # Level 1 (20x17) of the previous frame: 16-bit samples, stride R16(40) = 48, padding 0xA5
         offset, stride = model.pyramid_offsets(width, height, 2)[1]
-        level1 = read_image(memory, first[model.REG_PREV_PYR_BASE] + offset, stride, 20, 17)
-        assert np.array_equal(level1, model.pyr_down(prev))
+        assert (offset, stride) == (0, 48)
+        pyr_base = first[model.REG_PREV_PYR_BASE]
+        level1 = read_samples(memory, pyr_base + offset, stride, 20, 17)
+        assert np.array_equal(level1, model.pyr_down(256 * prev.astype(np.int64)))
+        assert level1.max() > 255, "level 1 must be stored in Q8.8"
+        assert all(memory[pyr_base + y * stride + x] == gen_case.PAD_BYTE
+                   for y in range(17) for x in range(40, 48)), "row padding of the level"
+        assert not any(pyr_base + 17 * stride + i in memory for i in range(64)), "preload past the pyramid"
 
         output = model.run_job([prev, level1], new, first, 2)
         expect = read_hex(os.path.join(folder, "expect_flow.hex"))
@@ -574,7 +754,8 @@ def test_case_files_round_trip():
                 word = sum(expect[base + y * flow_stride + 4 * x + i] << (8 * i) for i in range(4))
                 assert word == int(output["flow"][y, x]), f"flow word ({x}, {y})"
         expect_pyr = read_hex(os.path.join(folder, "expect_pyr.hex"))
-        got = read_image(expect_pyr, first[model.REG_NEW_PYR_BASE] + offset, stride, 20, 17)
+        assert len(expect_pyr) == 2 * 20 * 17, f"expect_pyr lists {len(expect_pyr)} bytes"
+        got = read_samples(expect_pyr, first[model.REG_NEW_PYR_BASE] + offset, stride, 20, 17)
         assert np.array_equal(got, output["new_pyr"][0])
 
         second = descs[1]
@@ -583,6 +764,36 @@ def test_case_files_round_trip():
         # The pyramid of job 1 is built by the engine, so its buffer holds only the fill pattern
         new_pyr = second[model.REG_NEW_PYR_BASE]
         assert all(memory.get(new_pyr + i) == gen_case.FILL_BYTE for i in range(stride * 17))
+        assert memory.get(new_pyr + stride * 17) != gen_case.FILL_BYTE
+        expect_pyr = read_hex(os.path.join(folder, "expect_pyr_1.hex"))
+        got = read_samples(expect_pyr, new_pyr, stride, 20, 17)
+        third = scenes.frames(scenes.with_overrides(scenes.get_scene("translate"), width=40, height=34,
+                                                    levels=2), 40, 34, 3)[2]
+        assert np.array_equal(got, model.build_pyramid(third, 2)[1])
+
+
+@test
+def test_case_three_levels_layout():
+    # Pyramid-only job of 66x70, three levels: level 1 is 33x35 with stride R16(66) = 80 at offset 0,
+    # level 2 is 17x18 with stride R16(34) = 48 at offset 80 * 35 = 2800, 2800 + 48 * 18 = 3664 bytes
+    with tempfile.TemporaryDirectory() as folder:
+        gen_case.main(["noise", "--out", folder, "--width", "66", "--height", "70", "--levels", "3",
+                       "--pyramid-only", "--placement", "packed"])
+        params = dict(line.split(None, 1) for line in open(os.path.join(folder, "params.txt")))
+        assert int(params["expect_result"]) == model.RESULT_DONE
+        lines = [line.split() for line in open(os.path.join(folder, "desc.txt"))]
+        regs = {int(offset, 16): int(value, 16) for offset, value in lines}
+        memory = read_hex(os.path.join(folder, "mem.hex"))
+        frame = read_image(memory, regs[model.REG_NEW_BASE], regs[model.REG_NEW_STRIDE], 66, 70)
+        expect = read_hex(os.path.join(folder, "expect_pyr.hex"))
+        assert len(expect) == 2 * (33 * 35 + 17 * 18)
+        base = regs[model.REG_NEW_PYR_BASE]
+        pyramid = model.build_pyramid(frame, 3)
+        assert np.array_equal(read_samples(expect, base, 80, 33, 35), pyramid[1])
+        assert np.array_equal(read_samples(expect, base + 2800, 48, 17, 18), pyramid[2])
+        # The whole buffer and no more is preloaded with the fill pattern
+        assert all(memory.get(base + i) == gen_case.FILL_BYTE for i in range(3664))
+        assert memory.get(base + 3664) != gen_case.FILL_BYTE
 
 
 @test
@@ -593,6 +804,168 @@ def test_case_invalid_rules():
             params = dict(line.split(None, 1) for line in open(os.path.join(folder, "params.txt")))
             assert int(params["expect_result"]) == model.RESULT_INVALID, rule
             assert os.path.getsize(os.path.join(folder, "expect_flow.hex")) == 0, rule
+
+
+# -----------------------------------------------------------------------------
+# Flow error of an engine dump
+# -----------------------------------------------------------------------------
+
+def run_flow_error(argv):
+    out = io.StringIO()
+    with contextlib.redirect_stdout(out):
+        code = flow_error.main(argv)
+    return code, out.getvalue()
+
+
+def flow_error_case(folder, alpha2, iters):
+    # Two-job case, the dump of the model flow of job 1 and the model flow itself
+    case = os.path.join(folder, f"case_{alpha2}_{iters}")
+    gen_case.main(["translate", "--out", case, "--levels", "3", "--iters", str(iters), "--jobs", "2",
+                   "--alpha2", str(alpha2)])
+    dump = os.path.join(folder, f"model_{alpha2}_{iters}.flow")
+    code, text = run_flow_error(["--case", case, "--model-dump", dump])
+    assert code == 0, text
+    frames = scenes.frames(scenes.get_scene("translate"), 64, 64, 3)
+    output = model.run_job(model.build_pyramid(frames[1], 3), frames[2],
+                           {"width": 64, "height": 64, "alpha2": alpha2, "iters": [iters] * 3}, 3)
+    return case, dump, frames, output["levels"][0]
+
+
+@test
+def test_flow_error_on_model_flow():
+    with tempfile.TemporaryDirectory() as folder:
+        for alpha2, iters in ((25600, 16), (3000, 4)):
+            case, dump, frames, (u, v) = flow_error_case(folder, alpha2, iters)
+
+            # The dump is the model flow of the last job, (v << 16) | u, one pixel a line in raster order
+            lines = open(dump).read().split("\n")
+            assert len(lines) == 64 * 64 + 1 and lines[-1] == ""
+            for index in (0, 1, 64, 4095):
+                y, x = divmod(index, 64)
+                word = ((int(v[y, x]) & 0xFFFF) << 16) | (int(u[y, x]) & 0xFFFF)
+                assert lines[index] == f"{word:08x}", f"dump line {index}"
+
+            # Figures against an independent float64 run of the same frames, ALPHA2 and counts
+            ref_u, ref_v = sgof_float.run_job(frames[1], frames[2], alpha2, [iters] * 3, 3)
+            error = np.hypot(u / 128.0 - ref_u, v / 128.0 - ref_v)
+            meets = error.mean() <= 0.03 and error.max() <= 0.25
+            code, text = run_flow_error(["--case", case, "--flow", dump, "--targets"])
+            want = (f"flow_error: translate mean {error.mean():.4f} px max {error.max():.4f} px "
+                    f"(targets mean 0.03 max 0.25): {'PASS' if meets else 'FAIL'}")
+            assert text.strip() == want, f"{text!r} against {want!r}"
+            assert code == (0 if meets else 1), f"exit {code}"
+            if alpha2 == 25600:
+                assert meets, "the model flow of this case meets the targets"
+
+        # Half a pixel more at one pixel misses the max target
+        case, dump, _, (u, v) = flow_error_case(folder, 25600, 16)
+        lines = open(dump).read().splitlines()
+        bad = list(lines)
+        y, x = 40, 30
+        word = ((int(v[y, x]) & 0xFFFF) << 16) | ((int(u[y, x]) + 64) & 0xFFFF)
+        bad[y * 64 + x] = f"{word:08x}"
+        broken = os.path.join(folder, "broken.flow")
+        open(broken, "w").write("\n".join(bad) + "\n")
+        code, text = run_flow_error(["--case", case, "--flow", broken, "--targets"])
+        assert code == 1 and text.rstrip().endswith("FAIL"), text
+        code, text = run_flow_error(["--case", case, "--flow", broken])
+        assert code == 0 and text.rstrip().endswith("FAIL"), "without --targets a miss is reported only"
+
+        # u and v swapped misses the targets
+        swapped = [f"{(int(t, 16) >> 16) | ((int(t, 16) & 0xFFFF) << 16):08x}" for t in lines]
+        open(broken, "w").write("\n".join(swapped) + "\n")
+        code, text = run_flow_error(["--case", case, "--flow", broken, "--targets"])
+        assert code == 1, text
+
+
+@test
+def test_flow_error_refuses_bad_input():
+    with tempfile.TemporaryDirectory() as folder:
+        case = os.path.join(folder, "case")
+        gen_case.main(["translate", "--out", case, "--levels", "3", "--iters", "2"])
+        dump = os.path.join(folder, "model.flow")
+        assert run_flow_error(["--case", case, "--model-dump", dump])[0] == 0
+        lines = open(dump).read().splitlines()
+        broken = os.path.join(folder, "broken.flow")
+        variants = {
+            "short": lines[:-1],
+            "long": lines + ["00000000"],
+            "bad digit": ["0000000g"] + lines[1:],
+            "prefix": ["0x000000"] + lines[1:],
+            "seven digits": ["0000000"] + lines[1:],
+            "two words": [lines[0] + " " + lines[1]] + lines[2:],
+            "blank inside": lines[:10] + [""] + lines[10:],
+        }
+        for name, content in variants.items():
+            open(broken, "w").write("\n".join(content) + "\n")
+            code, text = run_flow_error(["--case", case, "--flow", broken])
+            assert code == 2 and "ERROR" in text, f"{name}: exit {code}, {text!r}"
+        code, _ = run_flow_error(["--case", case, "--flow", os.path.join(folder, "none.flow")])
+        assert code == 2, "a missing dump"
+        for name in ("mem.hex", "params.txt", "desc.txt"):
+            copy = os.path.join(folder, "copy")
+            shutil.copytree(case, copy)
+            os.remove(os.path.join(copy, name))
+            code, text = run_flow_error(["--case", copy, "--flow", dump])
+            assert code == 2, f"case without {name}: exit {code}, {text!r}"
+            shutil.rmtree(copy)
+        # A frame byte missing from mem.hex
+        copy = os.path.join(folder, "copy")
+        shutil.copytree(case, copy)
+        mem_lines = open(os.path.join(copy, "mem.hex")).read().splitlines()
+        open(os.path.join(copy, "mem.hex"), "w").write("\n".join(mem_lines[1:]) + "\n")
+        code, text = run_flow_error(["--case", copy, "--flow", dump])
+        assert code == 2 and "mem.hex" in text, text
+        # A case whose last job computes no flow
+        only = os.path.join(folder, "only")
+        gen_case.main(["translate", "--out", only, "--levels", "3", "--pyramid-only"])
+        code, text = run_flow_error(["--case", only, "--flow", dump])
+        assert code == 2, text
+
+
+# -----------------------------------------------------------------------------
+# Scenes of the targets
+# -----------------------------------------------------------------------------
+
+TARGET_SCENES = ("perf_translate", "acc_translate", "acc_rotate", "acc_zoom", "acc_mixed",
+                 "perf_rotate_4deg", "perf_noise_pair")
+
+
+@test
+def test_target_scenes_full_size():
+    for name in TARGET_SCENES:
+        scene = scenes.get_scene(name)
+        assert (scene.width, scene.height, scene.levels) == (1280, 800, 3), name
+    first, second = scenes.frames(scenes.get_scene("perf_noise_pair"), 1280, 800, 2)
+    assert first.dtype == np.uint8 and first.min() == 0 and first.max() == 255
+    assert np.count_nonzero(first == second) < 0.01 * first.size, "noise frames must differ"
+    correlation = np.corrcoef(first.ravel().astype(np.float64), second.ravel().astype(np.float64))[0, 1]
+    assert abs(correlation) < 0.01, f"noise frames correlate by {correlation:.3f}"
+
+
+@test
+def test_target_scenes_reduced():
+    # Every target scene at 160x100, three levels, with the perf options of gen_case
+    with tempfile.TemporaryDirectory() as folder:
+        for name in TARGET_SCENES:
+            case = os.path.join(folder, name)
+            gen_case.main([name, "--out", case, "--width", "160", "--height", "100", "--iters", "16",
+                           "--max-width", "1280"])
+            params = dict(line.split(None, 1) for line in open(os.path.join(case, "params.txt")))
+            assert params["scene"].strip() == name and int(params["expect_result"]) == model.RESULT_DONE
+            assert (int(params["width"]), int(params["height"]), int(params["pyr_levels"])) == (160, 100, 3)
+            expect_pyr = read_hex(os.path.join(case, "expect_pyr.hex"))
+            assert len(expect_pyr) == 2 * (80 * 50 + 40 * 25), name
+
+
+@test
+def test_motion_range_option():
+    out = io.StringIO()
+    with contextlib.redirect_stdout(out):
+        code = accuracy.main(["--motion-range", "--width", "160", "--height", "100", "--step", "1",
+                              "--limit", "2"])
+    text = out.getvalue()
+    assert code == 0 and "motion range: tracked up to 2.00 px" in text, text
 
 
 # -----------------------------------------------------------------------------
