@@ -113,8 +113,8 @@ past the right or bottom edge replaced by W-1 or H-1. With
 
 Gx, Gy and Gt are exact in 19 signed bits (at most 4 * 65535). Ex, Ey and Et
 are the Horn-Schunck averages of four first differences, scaled by 16
-(4 fractional bits), in 13 signed bits at every level. Only a positive sum
-above 262,112 saturates, to 4095.
+(4 fractional bits), in 13 signed bits at every level. Only a positive sum of
+262,112 or more saturates, to 4095.
 
 3.4 Invariant terms
 -------------------
