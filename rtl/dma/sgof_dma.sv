@@ -87,85 +87,85 @@ module sgof_dma
   localparam logic [3:0] CacheMod = 4'b0011;
 
   // Read sources: 0 and 1 are the channels, 2 the fill port (ARID = index)
-  logic     [NumRdSrc-1:0]               ar_req;
-  logic     [ NumRdCh-1:0]               ch_req;
-  logic     [ NumRdCh-1:0]               ch_grant;
-  logic                                  ch_load;
-  logic                                  ch_r_last;
-  logic     [NumRdSrc-1:0]               ar_grant_raw;
-  logic     [NumRdSrc-1:0]               ar_grant;
-  logic     [NumRdSrc-1:0][   AddrW-1:0] ar_req_addr;
-  logic     [NumRdSrc-1:0][  BeatsW-1:0] ar_req_beats;
-  logic     [NumRdSrc-1:0]               r_route;
-  logic     [NumRdSrc-1:0]               rd_win_err;
-  logic     [NumRdSrc-1:0][   AddrW-1:0] rd_win_addr;
-  logic     [NumRdSrc-1:0]               rd_bus_err;
-  logic     [NumRdSrc-1:0][   AddrW-1:0] rd_bus_addr;
-  logic     [NumRdSrc-1:0]               rd_busy;
+  logic [NumRdSrc-1:0]               ar_req;
+  logic [ NumRdCh-1:0]               ch_req;
+  logic [ NumRdCh-1:0]               ch_grant;
+  logic                              ch_load;
+  logic                              ch_r_last;
+  logic [NumRdSrc-1:0]               ar_grant_raw;
+  logic [NumRdSrc-1:0]               ar_grant;
+  logic [NumRdSrc-1:0][   AddrW-1:0] ar_req_addr;
+  logic [NumRdSrc-1:0][  BeatsW-1:0] ar_req_beats;
+  logic [NumRdSrc-1:0]               r_route;
+  logic [NumRdSrc-1:0]               rd_win_err;
+  logic [NumRdSrc-1:0][   AddrW-1:0] rd_win_addr;
+  logic [NumRdSrc-1:0]               rd_bus_err;
+  logic [NumRdSrc-1:0][   AddrW-1:0] rd_bus_addr;
+  logic [NumRdSrc-1:0]               rd_busy;
 
   // Write channels
-  logic     [ NumWrCh-1:0]               aw_req;
-  logic     [ NumWrCh-1:0]               aw_grant_raw;
-  logic     [  WrSelW-1:0]               aw_grant_index;
-  logic     [ NumWrCh-1:0]               aw_grant;
-  logic     [ NumWrCh-1:0][   AddrW-1:0] aw_req_addr;
-  logic     [ NumWrCh-1:0][  BeatsW-1:0] aw_req_beats;
-  logic     [ NumWrCh-1:0]               aw_req_last;
-  logic     [ NumWrCh-1:0]               wr_beat_valid;
-  logic     [ NumWrCh-1:0]               wr_beat_ready;
-  logic     [ NumWrCh-1:0][AxiDataW-1:0] wr_beat_data;
-  logic     [ NumWrCh-1:0][AxiStrbW-1:0] wr_beat_strb;
-  logic     [ NumWrCh-1:0]               wr_b_valid;
-  logic     [ NumWrCh-1:0]               wr_win_err;
-  logic     [ NumWrCh-1:0][   AddrW-1:0] wr_win_addr;
-  logic     [ NumWrCh-1:0]               wr_busy;
+  logic [ NumWrCh-1:0]               aw_req;
+  logic [ NumWrCh-1:0]               aw_grant_raw;
+  logic [  WrSelW-1:0]               aw_grant_index;
+  logic [ NumWrCh-1:0]               aw_grant;
+  logic [ NumWrCh-1:0][   AddrW-1:0] aw_req_addr;
+  logic [ NumWrCh-1:0][  BeatsW-1:0] aw_req_beats;
+  logic [ NumWrCh-1:0]               aw_req_last;
+  logic [ NumWrCh-1:0]               wr_beat_valid;
+  logic [ NumWrCh-1:0]               wr_beat_ready;
+  logic [ NumWrCh-1:0][AxiDataW-1:0] wr_beat_data;
+  logic [ NumWrCh-1:0][AxiStrbW-1:0] wr_beat_strb;
+  logic [ NumWrCh-1:0]               wr_b_valid;
+  logic [ NumWrCh-1:0]               wr_win_err;
+  logic [ NumWrCh-1:0][   AddrW-1:0] wr_win_addr;
+  logic [ NumWrCh-1:0]               wr_busy;
 
   // Read address register
-  logic                                  ar_valid;
-  logic     [  AxiIdW-1:0]               ar_id;
-  logic     [   AddrW-1:0]               ar_addr;
-  logic     [         7:0]               ar_len;
-  logic                                  ar_load;
-  logic     [  RdOutW-1:0]               rd_out;
+  logic                              ar_valid;
+  logic [  AxiIdW-1:0]               ar_id;
+  logic [   AddrW-1:0]               ar_addr;
+  logic [         7:0]               ar_len;
+  logic                              ar_load;
+  logic [  RdOutW-1:0]               rd_out;
 
   // Read data register
-  logic                                  r_valid;
-  logic     [  AxiIdW-1:0]               r_id;
-  logic     [AxiDataW-1:0]               r_data;
-  logic                                  r_last;
-  logic                                  r_err;
-  logic                                  r_ready;
+  logic                              r_valid;
+  logic [  AxiIdW-1:0]               r_id;
+  logic [AxiDataW-1:0]               r_data;
+  logic                              r_last;
+  logic                              r_err;
+  logic                              r_ready;
 
   // Write address register, W order and B order
-  logic                                  aw_valid;
-  logic     [   AddrW-1:0]               aw_addr;
-  logic     [         7:0]               aw_len;
-  logic                                  aw_load;
-  logic     [  WrOutW-1:0]               wr_out;
-  logic     [  WrSelW-1:0]               aw_sel;
-  logic                                  w_order_valid;
-  logic     [  WrSelW-1:0]               w_order_ch;
-  logic     [         7:0]               w_order_len;
-  logic                                  w_order_pop;
-  logic                                  b_order_valid;
-  logic     [  WrSelW-1:0]               b_order_ch;
-  logic     [   AddrW-1:0]               b_order_addr;
-  logic                                  b_order_last;
-  logic                                  b_fire;
-  logic                                  b_ready;
+  logic                              aw_valid;
+  logic [   AddrW-1:0]               aw_addr;
+  logic [         7:0]               aw_len;
+  logic                              aw_load;
+  logic [  WrOutW-1:0]               wr_out;
+  logic [  WrSelW-1:0]               aw_sel;
+  logic                              w_order_valid;
+  logic [  WrSelW-1:0]               w_order_ch;
+  logic [         7:0]               w_order_len;
+  logic                              w_order_pop;
+  logic                              b_order_valid;
+  logic [  WrSelW-1:0]               b_order_ch;
+  logic [   AddrW-1:0]               b_order_addr;
+  logic                              b_order_last;
+  logic                              b_fire;
+  logic                              b_ready;
 
   // Write data register
-  logic                                  w_valid;
-  logic     [AxiDataW-1:0]               w_data;
-  logic     [AxiStrbW-1:0]               w_strb;
-  logic                                  w_last;
-  logic     [         7:0]               w_count;
-  logic                                  w_load;
+  logic                              w_valid;
+  logic [AxiDataW-1:0]               w_data;
+  logic [AxiStrbW-1:0]               w_strb;
+  logic                              w_last;
+  logic [         7:0]               w_count;
+  logic                              w_load;
 
   // Error report
-  logic     [  NumErr-1:0]               err_new;
-  logic     [  NumErr-1:0][   AddrW-1:0] err_new_addr;
-  logic                                  b_err;
+  logic [  NumErr-1:0]               err_new;
+  logic [  NumErr-1:0][   AddrW-1:0] err_new_addr;
+  logic                              b_err;
 
   // ---------------------------------------------------------------------------
   // Read channels and fill port
@@ -324,8 +324,7 @@ module sgof_dma
   end
 
   assign ch_req  = (rd_out < RdOutW'(MaxRdOut)) ? ar_req[NumRdCh-1:0] : '0;
-  assign ar_load = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc])
-      && !ctl.stop;
+  assign ar_load = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc]) && !ctl.stop;
   assign ch_load = ar_load && (ch_req != '0);
 
   sgof_dma_arb #(

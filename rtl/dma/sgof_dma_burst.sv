@@ -70,7 +70,7 @@ module sgof_dma_burst
   // ---------------------------------------------------------------------------
   // Row and burst sizes
   // ---------------------------------------------------------------------------
-  assign row_bytes = RowBytesW'(row_len) << esize;
+  assign row_bytes   = RowBytesW'(row_len) << esize;
 
   // Beats to the next 4 KB boundary matter only in its last 256 bytes
   assign to_boundary = (addr[11:8] == 4'hF) ? BeatsW'(5'd16 - 5'(addr[7:4])) : BeatsW'(MaxBurst);

@@ -87,20 +87,20 @@ module sgof_dma_chk
   logic        [     12:0] ar_page_end;
   logic        [     12:0] aw_page_end;
 
-  dma_cmd_t                cmds        [NumCmd];
-  logic        [AddrW-1:0] win_lo      [NumCmd];
-  logic        [  AddrW:0] win_hi      [NumCmd];
-  logic        [  AddrW:0] row_start   [NumCmd];
-  logic        [  AddrW:0] row_span    [NumCmd];
-  logic        [AddrW-1:0] row_stride  [NumCmd];
+  dma_cmd_t                cmds          [NumCmd];
+  logic        [AddrW-1:0] win_lo        [NumCmd];
+  logic        [  AddrW:0] win_hi        [NumCmd];
+  logic        [  AddrW:0] row_start     [NumCmd];
+  logic        [  AddrW:0] row_span      [NumCmd];
+  logic        [AddrW-1:0] row_stride    [NumCmd];
 
   int unsigned             rd_count;
   int unsigned             fill_count;
   int unsigned             fill_requests;
   int unsigned             wr_count;
   int unsigned             w_beats;
-  int unsigned             aw_lens     [     $];
-  int unsigned             w_lens      [     $];
+  int unsigned             aw_lens       [     $];
+  int unsigned             w_lens        [     $];
   logic                    wlast_wrong;
 
   assign ar_fire     = m_axi_arvalid_o && m_axi_arready_i;
@@ -137,7 +137,7 @@ module sgof_dma_chk
     end else begin
       rd_count   <= rd_count + 32'(ar_fire) - 32'(r_last_fire);
       fill_count <= fill_count + 32'(ar_fill) - 32'(r_last_fill);
-      wr_count <= wr_count + 32'(aw_fire) - 32'(b_fire);
+      wr_count   <= wr_count + 32'(aw_fire) - 32'(b_fire);
 
       if (aw_fire) begin
         aw_lens.push_back(32'(m_axi_awlen_o) + 1);
@@ -168,7 +168,7 @@ module sgof_dma_chk
     logic [15:0] row_bytes;
     logic [15:0] row_rounded;
 
-    assign row_bytes   = {4'b0, cmds[c].row_len} << cmds[c].esize;
+    assign row_bytes = {4'b0, cmds[c].row_len} << cmds[c].esize;
     assign row_rounded = (row_bytes + 16'd15) & 16'hFFF0;
     assign span = (AddrW + 1)'(row_rounded);
 
@@ -259,12 +259,10 @@ module sgof_dma_chk
       && m_axi_awid_o == WriteId);
 
   a_ar_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_arvalid_o |-> ar_page_end <= 13'h1000);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_arvalid_o |-> ar_page_end <= 13'h1000);
 
   a_aw_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      m_axi_awvalid_o |-> aw_page_end <= 13'h1000);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) m_axi_awvalid_o |-> aw_page_end <= 13'h1000);
 
   a_wlast :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !wlast_wrong && w_beats < MaxBurst);
@@ -308,8 +306,7 @@ module sgof_dma_chk
   end
 
   a_fill_rsp_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || stop)
-      fill_requests != 0 |-> fill_rsp_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni || stop) fill_requests != 0 |-> fill_rsp_ready);
 
   a_fill_rsp_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni || stop)

@@ -17,9 +17,9 @@ module sgof_dma_err
     input logic [NumErr-1:0]            new_i,
     input logic [NumErr-1:0][AddrW-1:0] new_addr_i,
 
-    output logic             valid_o,
-    output dma_err_e         kind_o,
-    output logic [AddrW-1:0] addr_o
+    output logic                 valid_o,
+    output dma_err_e             kind_o,
+    output logic     [AddrW-1:0] addr_o
 );
 
   logic [NumErr-1:0]            pending;

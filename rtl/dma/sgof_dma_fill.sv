@@ -45,47 +45,47 @@ module sgof_dma_fill
   localparam int unsigned OutW = $clog2(MaxFillOut + 1);
   localparam int unsigned ReqW = AddrW + 3;
 
-  logic              win_set;
-  logic [ AddrW-1:0] win_lo;
-  logic [   AddrW:0] win_hi;
-  logic              discard;
-  logic              discard_done;
-  logic              flush;
-  logic              blocked;
-  logic              busy;
+  logic                win_set;
+  logic [   AddrW-1:0] win_lo;
+  logic [     AddrW:0] win_hi;
+  logic                discard;
+  logic                discard_done;
+  logic                flush;
+  logic                blocked;
+  logic                busy;
 
   // Requests
-  logic              req_valid;
-  logic              req_pop;
-  logic [ AddrW-1:0] req_addr;
-  logic [       2:0] req_beats;
-  logic [       1:0] req_count;
-  logic              crosses;
-  logic [       2:0] first_beats;
-  logic              second_pending;
-  logic [ AddrW-1:0] second_addr;
-  logic [       2:0] second_beats;
+  logic                req_valid;
+  logic                req_pop;
+  logic [   AddrW-1:0] req_addr;
+  logic [         2:0] req_beats;
+  logic [         1:0] req_count;
+  logic                crosses;
+  logic [         2:0] first_beats;
+  logic                second_pending;
+  logic [   AddrW-1:0] second_addr;
+  logic [         2:0] second_beats;
 
   // Split stage and check stage
-  logic              split_valid;
-  logic [ AddrW-1:0] split_addr;
-  logic [   AddrW:0] split_end;
-  logic [       2:0] split_beats;
-  logic              split_ends_req;
-  logic              split_free;
-  logic              check_valid;
-  logic [ AddrW-1:0] check_addr;
-  logic [       2:0] check_beats;
-  logic              check_ends_req;
-  logic              check_inside;
-  logic              check_load;
-  logic              check_fail;
+  logic                split_valid;
+  logic [   AddrW-1:0] split_addr;
+  logic [     AddrW:0] split_end;
+  logic [         2:0] split_beats;
+  logic                split_ends_req;
+  logic                split_free;
+  logic                check_valid;
+  logic [   AddrW-1:0] check_addr;
+  logic [         2:0] check_beats;
+  logic                check_ends_req;
+  logic                check_inside;
+  logic                check_load;
+  logic                check_fail;
 
   // Outstanding bursts
-  logic [  OutW-1:0] outstanding;
-  logic              burst_err_seen;
-  logic [ AddrW-1:0] inflight_addr;
-  logic              inflight_ends_req;
+  logic [    OutW-1:0] outstanding;
+  logic                burst_err_seen;
+  logic [   AddrW-1:0] inflight_addr;
+  logic                inflight_ends_req;
 
   // Response register
   logic                rsp_valid;
@@ -230,9 +230,8 @@ module sgof_dma_fill
     end
   end
 
-  assign ar_valid_o = check_valid && check_inside && !blocked && !flush
-      && (outstanding < OutW'(MaxFillOut));
-  assign ar_addr_o = check_addr;
+  assign ar_valid_o = check_valid && check_inside && !blocked && !flush && (outstanding < OutW'(MaxFillOut));
+  assign ar_addr_o  = check_addr;
   assign ar_beats_o = BeatsW'(check_beats);
   assign check_fail = check_valid && !check_inside && !blocked && !flush;
 
@@ -308,8 +307,8 @@ module sgof_dma_fill
   end
 
   assign fill.rsp_valid = rst_ni && rsp_valid && !flush;
-  assign fill.rsp_data  = rsp_data;
-  assign fill.rsp_last  = rsp_last;
+  assign fill.rsp_data = rsp_data;
+  assign fill.rsp_last = rsp_last;
 
   assign unused_rsp_ready = fill.rsp_ready;
 

@@ -304,8 +304,7 @@ module sgof_dma_wr
     if (!rst_ni || discard_done) begin
       beats_ready <= '0;
     end else begin
-      beats_ready <= beats_ready + BeatSpaceW'(beat_write)
-          - (aw_grant_i ? BeatSpaceW'(gen_beats) : '0);
+      beats_ready <= beats_ready + BeatSpaceW'(beat_write) - (aw_grant_i ? BeatSpaceW'(gen_beats) : '0);
     end
   end
 

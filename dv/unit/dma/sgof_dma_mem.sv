@@ -100,11 +100,10 @@ module sgof_dma_mem
     return w_queue.size();
   endfunction
 
-  function automatic void check_burst(string kind, longint unsigned addr, int unsigned len,
-                                      logic [2:0] size, logic [1:0] burst);
+  function automatic void check_burst(string kind, longint unsigned addr, int unsigned len, logic [2:0] size,
+                                      logic [1:0] burst);
     if (size != 3'd4 || burst != 2'b01 || len > 15 || addr[3:0] != 0) begin
-      $fatal(1, "memory: bad %s burst addr %h len %0d size %0d burst %0d", kind, addr, len, size,
-             burst);
+      $fatal(1, "memory: bad %s burst addr %h len %0d size %0d burst %0d", kind, addr, len, size, burst);
     end
     if ((addr & 64'hFFF) + 16 * longint'(len + 1) > 4096) begin
       $fatal(1, "memory: %s burst at %h, %0d beats, crosses 4 KB", kind, addr, len + 1);

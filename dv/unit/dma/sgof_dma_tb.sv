@@ -39,7 +39,7 @@ module sgof_dma_tb;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   longint unsigned cycle = 0;
-  longint unsigned watchdog = 3_000_000;
+  longint unsigned watchdog = 100_000;
   string test_name;
 
   always #5 clk = ~clk;
@@ -273,25 +273,25 @@ module sgof_dma_tb;
   // ---------------------------------------------------------------------------
   // Expected model state
   // ---------------------------------------------------------------------------
-  elem_t                rd_expect           [     2]                                      [$];
-  int unsigned          rd_stall            [     2] = '{0, 0};
-  int unsigned          rd_seen             [     2] = '{0, 0};
-  longint               rd_first            [     2] = '{-1, -1};
-  longint               rd_last             [     2] = '{0, 0};
+  elem_t                rd_expect             [     2]                                      [$];
+  int unsigned          rd_stall              [     2] = '{0, 0};
+  int unsigned          rd_seen               [     2] = '{0, 0};
+  longint               rd_first              [     2] = '{-1, -1};
+  longint               rd_last               [     2] = '{0, 0};
 
-  logic         [ 63:0] wr_queue            [     3]                                      [$];
-  int                   wr_credits          [     3] = '{WrCredits, WrCredits, WrCredits};
-  int unsigned          wr_stall            [     3] = '{0, 0, 0};
+  logic         [ 63:0] wr_queue              [     3]                                      [$];
+  int                   wr_credits            [     3] = '{WrCredits, WrCredits, WrCredits};
+  int unsigned          wr_stall              [     3] = '{0, 0, 0};
   bit                   wr_refill = 0;
-  longint               wr_first            [     3] = '{-1, -1, -1};
-  longint               wr_last             [     3] = '{0, 0, 0};
-  int unsigned          wr_sent             [     3] = '{0, 0, 0};
+  longint               wr_first              [     3] = '{-1, -1, -1};
+  longint               wr_last               [     3] = '{0, 0, 0};
+  int unsigned          wr_sent               [     3] = '{0, 0, 0};
 
-  byte unsigned         expect_image        [longint unsigned];
+  byte unsigned         expect_image          [longint unsigned];
 
-  fill_req_t            fill_queue          [     $];
-  logic         [127:0] fill_expect_data    [     $];
-  bit                   fill_expect_last    [     $];
+  fill_req_t            fill_queue            [     $];
+  logic         [127:0] fill_expect_data      [     $];
+  bit                   fill_expect_last      [     $];
   int unsigned          fill_stall = 0;
   int unsigned          fill_req_gap = 0;
   int unsigned          fill_beats_seen = 0;
@@ -303,8 +303,8 @@ module sgof_dma_tb;
   longint               fill_last = 0;
   bit                   fill_flush = 0;
 
-  int unsigned          done_count          [NumCmd] = '{0, 0, 0, 0, 0, 0};
-  err_t                 errors              [     $];
+  int unsigned          done_count            [NumCmd] = '{0, 0, 0, 0, 0, 0};
+  err_t                 errors                [     $];
 
   // ---------------------------------------------------------------------------
   // Read consumers
@@ -362,9 +362,7 @@ module sgof_dma_tb;
             $fatal(1, "wr%0d: credit returned beyond %0d", ch, WrCredits);
           end
         end
-        if (wr_queue[ch].size() > 0 && wr_credits[ch] > 0 && $urandom_range(
-                99
-            ) >= wr_stall[ch]) begin
+        if (wr_queue[ch].size() > 0 && wr_credits[ch] > 0 && $urandom_range(99) >= wr_stall[ch]) begin
           wr_valid[ch] <= 1'b1;
           wr_data[ch]  <= wr_queue[ch].pop_front();
           wr_credits[ch]--;
@@ -400,8 +398,8 @@ module sgof_dma_tb;
           $fatal(1, "fill: response with nothing expected");
         end
         if (fill.rsp_data !== fill_expect_data[0] || fill.rsp_last !== fill_expect_last[0]) begin
-          $fatal(1, "fill: beat %0d is %h last %0d, expected %h last %0d", fill_beats_seen,
-                 fill.rsp_data, fill.rsp_last, fill_expect_data[0], fill_expect_last[0]);
+          $fatal(1, "fill: beat %0d is %h last %0d, expected %h last %0d", fill_beats_seen, fill.rsp_data,
+                 fill.rsp_last, fill_expect_data[0], fill_expect_last[0]);
         end
         if (fill_expect_last[0]) begin
           fill_pending--;
@@ -427,8 +425,7 @@ module sgof_dma_tb;
       fill_rsp_ready <= (fill_pending != 0) || ($urandom_range(99) >= fill_stall);
 
       if (!fill_req_valid || fill.req_ready) begin
-        if (fill_queue.size() > 0 && fill_pending < fill_cap
-            && $urandom_range(99) >= fill_req_gap) begin
+        if (fill_queue.size() > 0 && fill_pending < fill_cap && $urandom_range(99) >= fill_req_gap) begin
           fill_req_valid <= 1'b1;
           fill_req_addr  <= 32'(fill_queue[0].addr);
           fill_req_beats <= 3'(fill_queue[0].beats);
@@ -536,8 +533,8 @@ module sgof_dma_tb;
     return (value + 15) & ~longint'(15);
   endfunction
 
-  function automatic dma_cmd_t make_cmd(longint unsigned base, longint unsigned stride,
-                                        int unsigned row_len, int unsigned rows, elem_size_e esize);
+  function automatic dma_cmd_t make_cmd(longint unsigned base, longint unsigned stride, int unsigned row_len,
+                                        int unsigned rows, elem_size_e esize);
     dma_cmd_t cmd;
     cmd.base    = 32'(base);
     cmd.stride  = 32'(stride);
@@ -585,8 +582,9 @@ module sgof_dma_tb;
     for (int y = 0; y < int'(cmd.rows); y++) begin
       longint unsigned row;
       row = longint'(cmd.base) + longint'(y) * longint'(cmd.stride);
-      for (longint unsigned addr = row + size * cmd.row_len;
-           addr < row + round16(size * cmd.row_len); addr++) begin
+      for (
+          longint unsigned addr = row + size * cmd.row_len; addr < row + round16(size * cmd.row_len); addr++
+      ) begin
         expect_image[addr] = peek(addr);
       end
       for (int x = 0; x < int'(cmd.row_len); x++) begin
@@ -666,8 +664,8 @@ module sgof_dma_tb;
       @(posedge clk);
     end
     if (errors[0].kind != kind || errors[0].addr != addr) begin
-      $fatal(1, "error %s at %h, expected %s at %h", errors[0].kind.name(), errors[0].addr,
-             kind.name(), addr);
+      $fatal(1, "error %s at %h, expected %s at %h", errors[0].kind.name(), errors[0].addr, kind.name(),
+             addr);
     end
   endtask
 
@@ -676,10 +674,9 @@ module sgof_dma_tb;
     @(posedge clk);
     stop <= 1'b1;
     wait_idle();
-    if (u_mem.reads_pending() != 0 || u_mem.writes_pending() != 0
-        || u_mem.w_beats_waiting() != 0) begin
-      $fatal(1, "idle with %0d reads, %0d writes and %0d W beats in the memory",
-             u_mem.reads_pending(), u_mem.writes_pending(), u_mem.w_beats_waiting());
+    if (u_mem.reads_pending() != 0 || u_mem.writes_pending() != 0 || u_mem.w_beats_waiting() != 0) begin
+      $fatal(1, "idle with %0d reads, %0d writes and %0d W beats in the memory", u_mem.reads_pending(),
+             u_mem.writes_pending(), u_mem.w_beats_waiting());
     end
     repeat (4) @(posedge clk);
     if (!ctl.idle) begin
@@ -1015,8 +1012,7 @@ module sgof_dma_tb;
       $fatal(1, "stop test found %0d reads and %0d writes outstanding", u_mem.reads_pending(),
              u_mem.writes_pending());
     end
-    $display("stop with %0d reads and %0d writes outstanding", u_mem.reads_pending(),
-             u_mem.writes_pending());
+    $display("stop with %0d reads and %0d writes outstanding", u_mem.reads_pending(), u_mem.writes_pending());
     stop_and_drain();
     for (int ch = 0; ch < NumCmd; ch++) begin
       if (ch != Fill && done_count[ch] != 0) begin
@@ -1053,8 +1049,8 @@ module sgof_dma_tb;
     end
     repeat (900) @(posedge clk);
     if (u_mem.reads_pending() == 0 || u_mem.writes_pending() == 0 || fill_bursts == 0) begin
-      $fatal(1, "stop pulse found %0d reads, %0d fills and %0d writes outstanding",
-             u_mem.reads_pending(), fill_bursts, u_mem.writes_pending());
+      $fatal(1, "stop pulse found %0d reads, %0d fills and %0d writes outstanding", u_mem.reads_pending(),
+             fill_bursts, u_mem.writes_pending());
     end
     for (int ch = 0; ch < NumCmd; ch++) begin
       done_count[ch] = 0;
@@ -1064,10 +1060,9 @@ module sgof_dma_tb;
     stop <= 1'b0;
     fill_flush = 1;
     wait_idle();
-    if (u_mem.reads_pending() != 0 || u_mem.writes_pending() != 0
-        || u_mem.w_beats_waiting() != 0) begin
-      $fatal(1, "idle with %0d reads, %0d writes and %0d W beats in the memory",
-             u_mem.reads_pending(), u_mem.writes_pending(), u_mem.w_beats_waiting());
+    if (u_mem.reads_pending() != 0 || u_mem.writes_pending() != 0 || u_mem.w_beats_waiting() != 0) begin
+      $fatal(1, "idle with %0d reads, %0d writes and %0d W beats in the memory", u_mem.reads_pending(),
+             u_mem.writes_pending(), u_mem.w_beats_waiting());
     end
     for (int ch = 0; ch < NumCmd; ch++) begin
       if (done_count[ch] != 0) begin
@@ -1192,8 +1187,8 @@ module sgof_dma_tb;
     queue_fills(64'hB000_0000, 600, 4);
     wait_fills();
     rate = real'(fill_beats_seen) / real'(fill_last - fill_first + 1);
-    $display("fill: %0d beats at %0.3f per clock, at most %0d bursts outstanding",
-             fill_beats_seen, rate, fill_bursts_max);
+    $display("fill: %0d beats at %0.3f per clock, at most %0d bursts outstanding", fill_beats_seen, rate,
+             fill_bursts_max);
     if (fill_bursts_max != MaxFillOut) begin
       $fatal(1, "fill: at most %0d bursts outstanding, expected %0d", fill_bursts_max, MaxFillOut);
     end
@@ -1237,8 +1232,8 @@ module sgof_dma_tb;
       run_write(Wr1, cmds[3]);
     join
     rate = real'(rd_seen[0]) / real'(rd_last[0] - rd_first[0] + 1);
-    $display("rd0: %0d elements at %0.3f per clock, fill: %0d beats, at most %0d bursts", rd_seen[0],
-             rate, fill_beats_seen, fill_bursts_max);
+    $display("rd0: %0d elements at %0.3f per clock, fill: %0d beats, at most %0d bursts", rd_seen[0], rate,
+             fill_beats_seen, fill_bursts_max);
     if (fill_queue.size() == 0) begin
       $fatal(1, "fill: requests ran out before the channel traffic ended");
     end
@@ -1275,6 +1270,19 @@ module sgof_dma_tb;
     queue_fills(64'hC000_0000, 40, 1);
     wait_fills();
   endtask
+
+  // Cycle budget of each test, about four times its run, so that a hung
+  // design stops within seconds of wall time
+  function automatic longint unsigned cycle_budget(string name);
+    case (name)
+      "top_of_memory": return 2_000_000;
+      "window_error", "bus_error_r_slv", "bus_error_r_dec", "bus_error_b_slv",
+          "bus_error_b_dec", "bus_error_fill", "reset_mid":
+      return 30_000;
+      "sizes_1byte", "sizes_2byte", "sizes_4byte", "sizes_8byte": return 100_000;
+      default: return 60_000;
+    endcase
+  endfunction
 
   task automatic run_test(string name);
     case (name)
@@ -1322,6 +1330,7 @@ module sgof_dma_tb;
     if (!$value$plusargs("seed_name=%s", seed_name)) begin
       seed_name = test_name;
     end
+    watchdog = cycle_budget(test_name);
     void'($value$plusargs("watchdog=%d", watchdog));
     seed = 32'd2166136261;
     for (int i = 0; i < seed_name.len(); i++) begin
@@ -1346,11 +1355,9 @@ module sgof_dma_tb;
       end
     end
     if (fill_expect_data.size() != 0 || fill_queue.size() != 0) begin
-      $fatal(1, "fill: %0d requests and %0d beats outstanding", fill_queue.size(),
-             fill_expect_data.size());
+      $fatal(1, "fill: %0d requests and %0d beats outstanding", fill_queue.size(), fill_expect_data.size());
     end
-    $display("memory: %0d bytes read, %0d bytes written, %0d cycles", u_mem.rd_bytes,
-             u_mem.wr_bytes, cycle);
+    $display("memory: %0d bytes read, %0d bytes written, %0d cycles", u_mem.rd_bytes, u_mem.wr_bytes, cycle);
     $display("TB PASS");
     $finish;
   end
