@@ -1740,8 +1740,9 @@ module sgof_tb;
     push();
     while (on_write ? !u_mem.inj_b_fired : !u_mem.inj_r_fired) @(posedge clk);
     while (u_mem.outstanding_reads() + u_mem.outstanding_writes() == 0) @(posedge clk);
-    $display("reset: %s pass of level %0d, %0d reads and %0d writes outstanding at cycle %0d", stage, level,
-             u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.cycle);
+    $display("reset: %s pass%s, %0d reads and %0d writes outstanding at cycle %0d", stage,
+             stage == "pyr" ? "" : $sformatf(" of level %0d", level), u_mem.outstanding_reads(),
+             u_mem.outstanding_writes(), u_mem.cycle);
     u_mem.inj_r_on = 1'b0;
     u_mem.inj_b_on = 1'b0;
     reset_dut(5);
