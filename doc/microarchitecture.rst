@@ -143,26 +143,65 @@ delay line of W+1 invariant records, in its own RAMs.
 ===============
 
 A channel command gives the base, the stride, the row length in elements, the
-row count, the element size (1, 4 or 8 bytes) and the window. Every row starts
+row count, the element size and the window. The element size is coded as the
+base-2 logarithm of its bytes (``Elem1`` to ``Elem8`` for 1, 2, 4 and 8
+bytes), and an element is right-aligned in the 64-bit ``data`` of
+``sgof_stream_if`` and ``sgof_wr_if``, so a 2-byte element sits in
+``data[15:0]``. A read channel delivers one element per clock and a write
+channel accepts one per clock at every size and row length. Every row starts
 16-byte aligned. Bursts are INCR of at most 16 beats and never cross a row end
 or a 4 KB boundary. The last beat of a row carries only the bytes of the row
-(WSTRB for writes). A read burst is issued only when its channel buffer has
-space reserved for all of its beats, and a write burst only when all of its
-beats are buffered.
+(WSTRB for writes), and a row may end inside a beat at any element size. Every
+burst, fills included, is checked against the window of its command before it
+is issued.
 
-The fill port takes requests for one to four beats of one I2 row, at a 16-byte
-aligned address, checks them against the window of the fill command and
-returns whole beats in request order with ``rsp_last`` on the last beat of
-each request.
+A read burst is issued only when its channel buffer has space reserved for all
+of its beats, and a write burst only when all of its beats are buffered. The
+buffers and the limits on outstanding bursts are listed below.
 
-A fill request that crosses a 4 KB boundary is split into two bursts, and
-``rsp_last`` marks only the last beat of the request.
+======================  =============  ====================================
+Resource                Size           Shared by
+======================  =============  ====================================
+Read beat buffer        128 beats      one read channel
+Write element buffer    256 elements   one write channel (``WrCredits``)
+Write beat buffer       32 beats       one write channel
+Channel read bursts     ``MaxRdOut``   R0 and R1 (8 bursts)
+Fill bursts             ``MaxFillOut`` fill port (32 bursts)
+Write bursts            ``MaxWrOut``   W0, W1 and W2 (8 bursts)
+======================  =============  ====================================
+
+R0 and R1 take the AR channel in round-robin order. A fill burst is issued only
+in a cycle with no channel request, so fills never delay a channel burst and
+never take one of its outstanding slots. A channel stops requesting once its
+buffer space or the shared ``MaxRdOut`` slots are used up, so fills are not
+held off for long.
+
+The fill port takes requests for one to four whole beats of one I2 row, at a
+16-byte aligned address, checks them against the window of the fill command
+and returns the beats in request order with ``rsp_last`` on the last beat of
+each request. The element size of the I2 level is the concern of the cache,
+not of the port. A fill request that crosses a 4 KB boundary is split into two
+bursts, and ``rsp_last`` marks only the last beat of the request. Fill beats
+are not buffered in the DMA. Each is passed to the cache one clock after it
+arrives on R, so the cache must reserve the destination of a request before
+it sends it and hold ``rsp_ready`` high from the acceptance of any request to
+its last beat. An assertion in the DMA checker enforces this rule. A bus error
+on a fill burst is reported with the burst address, and its beats are still
+delivered until the sequencer stops the job.
 
 On ``stop`` the DMA issues no new burst and discards the rest of every
 command. The sequencer withdraws a command the DMA has not yet taken, and a
 write channel drops elements that arrive during the stop without returning
 credit. It completes every outstanding burst, drops the read data, and raises
-``idle`` when nothing is outstanding.
+``idle`` when nothing is outstanding. A channel keeps discarding until its own
+bursts have completed, even if ``stop`` is released earlier.
+
+The RAM enables of a buffer are asserted only for a beat or element that is
+valid, and never while its channel has no active command. A read channel holds
+its beat buffer clear while it discards, so the read data of a stopped command
+is never written. A write channel may still read its beat buffer while it
+discards, because the W beats of bursts already on AW must be sent. The DMA
+checkers assert these rules for every buffer.
 
 5 Warp and the read cache
 =========================
