@@ -233,6 +233,14 @@ module sgof_axi_mem
     return rd_q.size();
   endfunction
 
+  // Channel reads (IDs 0 and 1) and fills (ID 2) have separate limits
+  function automatic int unsigned outstanding_of(bit fills);
+    int unsigned count;
+    count = 0;
+    foreach (rd_q[i]) if ((rd_q[i].id == FillArId) == fills) count++;
+    return count;
+  endfunction
+
   function automatic int unsigned outstanding_writes();
     return aw_q.size() + b_q.size();
   endfunction
@@ -473,7 +481,10 @@ module sgof_axi_mem
         handshakes++;
         last_addr_cycle     = cycle;
         last_activity_cycle = cycle;
-        if (rd_q.size() > MaxRdOut) $fatal(1, "axi ar: %0d read bursts outstanding", rd_q.size());
+        if (outstanding_of(arid_i == FillArId) > (arid_i == FillArId ? MaxFillOut : MaxRdOut)) begin
+          $fatal(1, "axi ar: %0d %s read bursts outstanding", outstanding_of(arid_i == FillArId),
+                 arid_i == FillArId ? "fill" : "channel");
+        end
       end
 
       // -----------------------------------------------------------------------
