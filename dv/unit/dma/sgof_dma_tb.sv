@@ -276,6 +276,7 @@ module sgof_dma_tb;
   elem_t                rd_expect             [     2]                                      [$];
   int unsigned          rd_stall              [     2] = '{0, 0};
   int unsigned          rd_seen               [     2] = '{0, 0};
+  int unsigned          rd_starved            [     2] = '{0, 0};
   longint               rd_first              [     2] = '{-1, -1};
   longint               rd_last               [     2] = '{0, 0};
 
@@ -334,6 +335,8 @@ module sgof_dma_tb;
           end
           rd_last[ch] = longint'(cycle);
           rd_seen[ch]++;
+        end else if (rd_ready[ch] && rd_first[ch] >= 0 && rd_expect[ch].size() != 0) begin
+          rd_starved[ch]++;
         end
         rd_ready[ch] <= ($urandom_range(99) >= rd_stall[ch]);
       end
@@ -1213,11 +1216,15 @@ module sgof_dma_tb;
   endtask
 
   // First-pass mix at level 1 (2-byte I1 on R0, coarse flow on R1 at a
-  // quarter of the pixel rate) while fills keep MaxFillOut bursts outstanding
-  task automatic test_first_pass_fill_flood();
+  // quarter of the pixel rate) while fills keep requesting. With AR always
+  // ready the fills reach MaxFillOut bursts, and with AR ready one cycle in
+  // ten they would take every AR slot if they had priority. Each channel must
+  // deliver an element in nearly every cycle its consumer is ready.
+  task automatic test_first_pass_fill_flood(int unsigned ar_gap);
     dma_cmd_t cmds[4];
     real rate;
     set_traffic(100, 0, 0);
+    u_mem.ar_gap = ar_gap;
     rd_stall[1] = 75;
     cmds[0] = make_cmd(64'hD000_0000, 64'h0500, 640, 8, Elem2);
     cmds[1] = make_cmd(64'hD100_0000, 64'h0500, 320, 4, Elem4);
@@ -1231,17 +1238,20 @@ module sgof_dma_tb;
       run_write(Wr0, cmds[2]);
       run_write(Wr1, cmds[3]);
     join
-    rate = real'(rd_seen[0]) / real'(rd_last[0] - rd_first[0] + 1);
-    $display("rd0: %0d elements at %0.3f per clock, fill: %0d beats, at most %0d bursts", rd_seen[0], rate,
-             fill_beats_seen, fill_bursts_max);
+    $display("fill: %0d beats, at most %0d bursts outstanding", fill_beats_seen, fill_bursts_max);
     if (fill_queue.size() == 0) begin
       $fatal(1, "fill: requests ran out before the channel traffic ended");
     end
-    if (fill_bursts_max != MaxFillOut) begin
+    if (ar_gap == 0 && fill_bursts_max != MaxFillOut) begin
       $fatal(1, "fill: at most %0d bursts outstanding, expected %0d", fill_bursts_max, MaxFillOut);
     end
-    if (rate < RateTarget) begin
-      $fatal(1, "rd0: %0.3f elements per clock, below %0.2f", rate, RateTarget);
+    for (int ch = 0; ch < 2; ch++) begin
+      rate = real'(rd_seen[ch]) / real'(rd_seen[ch] + rd_starved[ch]);
+      $display("rd%0d: %0d elements in %0d ready cycles, %0.3f", ch, rd_seen[ch],
+               rd_seen[ch] + rd_starved[ch], rate);
+      if (rate < RateTarget) begin
+        $fatal(1, "rd%0d: %0.3f elements per ready cycle, below %0.2f", ch, rate, RateTarget);
+      end
     end
     wait_fills();
   endtask
@@ -1294,7 +1304,8 @@ module sgof_dma_tb;
       "all_channels":          test_all_channels(0);
       "all_with_fill":         test_all_channels(1);
       "first_pass_mix":        test_first_pass_mix();
-      "first_pass_fill_flood": test_first_pass_fill_flood();
+      "first_pass_fill_flood": test_first_pass_fill_flood(0);
+      "first_pass_slow_ar":    test_first_pass_fill_flood(90);
       "cross_4k":              test_cross_4k();
       "fill_mixed":            test_fill_mixed();
       "fill_outstanding":      test_fill_outstanding();
