@@ -29,17 +29,18 @@ module sgof_grad
   localparam int unsigned RowDepth = (MAX_WIDTH + 1) / 2;
   localparam int unsigned RowAddrW = (RowDepth > 1) ? $clog2(RowDepth) : 1;
   localparam int unsigned UnitW = $clog2(NUM_STAGES + 2);
-  localparam int unsigned SampleW = PixW + I2wW;
+  localparam int unsigned PixelW = SampleW + I2wW;
 
+  // I1 and J of one pixel, both Q8.8
   typedef struct packed {
     logic [I2wW-1:0] j;
-    logic [PixW-1:0] i1;
-  } sample_t;
+    sample_t         i1;
+  } pixel_t;
 
   typedef struct packed {
-    sample_t hi;
-    sample_t lo;
-  } sample_pair_t;
+    pixel_t hi;
+    pixel_t lo;
+  } pixel_pair_t;
 
   typedef struct packed {
     flow_word_t hi;
@@ -47,12 +48,14 @@ module sgof_grad
   } flow_pair_t;
 
   logic            first_pass;
+  logic            frame_level;
   logic [DimW-1:0] width;
   logic [DimW-1:0] height;
 
-  assign first_pass = (pass.cfg.kind == PassFirst);
-  assign width      = pass.cfg.width;
-  assign height     = pass.cfg.height;
+  assign first_pass  = (pass.cfg.kind == PassFirst);
+  assign frame_level = (pass.cfg.level == '0);
+  assign width       = pass.cfg.width;
+  assign height      = pass.cfg.height;
 
   // ---------------------------------------------------------------------------
   // Admission and pads
@@ -73,17 +76,17 @@ module sgof_grad
   logic             last_pad;
 
   // A beat that pushes an element out of the chain needs that channel's credit
-  assign credit_go   = (!flow_needed || flow_credit_ok_i) && (!rec_needed || rec_credit_ok_i);
-  assign beat_go     = first_pass && head_run && credit_go && (pixels_done || (i1.valid && warp.valid));
-  assign admit       = beat_go && !pixels_done;
-  assign pad_beat    = beat_go && pixels_done;
-  assign last_pixel  = (in_x == width - DimW'(1)) && (in_y == height - DimW'(1));
-  assign last_pad    = (pad_col == width) && (pad_unit == UnitW'(pass.cfg.active_stages));
+  assign credit_go = (!flow_needed || flow_credit_ok_i) && (!rec_needed || rec_credit_ok_i);
+  assign beat_go = first_pass && head_run && credit_go && (pixels_done || (i1.valid && warp.valid));
+  assign admit = beat_go && !pixels_done;
+  assign pad_beat = beat_go && pixels_done;
+  assign last_pixel = (in_x == width - DimW'(1)) && (in_y == height - DimW'(1));
+  assign last_pad = (pad_col == width) && (pad_unit == UnitW'(pass.cfg.active_stages));
 
-  assign i1.ready           = admit;
-  assign warp.ready         = admit;
+  assign i1.ready = admit;
+  assign warp.ready = admit;
   assign flow_credit_take_o = beat_go && flow_needed;
-  assign rec_credit_take_o  = beat_go && rec_needed;
+  assign rec_credit_take_o = beat_go && rec_needed;
 
   sgof_beat_window u_flow_window (
       .clk_i       (clk_i),
@@ -152,11 +155,14 @@ module sgof_grad
     end
   end
 
-  // Beat register
+  // Beat register. Level 0 of I1 is read as bytes, the other levels as Q8.8.
   logic       beat_in_valid;
   logic       beat_in_pad;
-  sample_t    beat_in_sample;
+  pixel_t     beat_in_sample;
   flow_word_t beat_in_flow;
+  sample_t    i1_sample;
+
+  assign i1_sample = frame_level ? {i1.data[PixW-1:0], SampleFrac'(0)} : i1.data[SampleW-1:0];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || pass.flush) begin
@@ -170,7 +176,7 @@ module sgof_grad
 
   always_ff @(posedge clk_i) begin
     if (admit) begin
-      beat_in_sample <= '{j: warp.sample.i2w, i1: i1.data[PixW-1:0]};
+      beat_in_sample <= '{j: warp.sample.i2w, i1: i1_sample};
       beat_in_flow   <= warp.sample.w;
     end
   end
@@ -252,40 +258,37 @@ module sgof_grad
   // ---------------------------------------------------------------------------
   // Row delay RAMs
   // ---------------------------------------------------------------------------
-  sample_t                     pair_low_sample;
-  flow_word_t                  pair_low_flow;
-  sample_t                     row_high_sample;
-  flow_word_t                  row_high_flow;
-  sample_pair_t                sample_rdata;
-  flow_pair_t                  flow_rdata;
-  logic         [RowAddrW-1:0] ram_addr;
-  sample_t                     row_sample;
-  flow_word_t                  row_flow;
+  // A write is skipped when its pair holds no pixel of the frame, which
+  // happens only on pad beats.
+  pixel_t                     pair_low_sample;
+  flow_word_t                 pair_low_flow;
+  logic                       pair_low_real;
+  pixel_t                     row_high_sample;
+  flow_word_t                 row_high_flow;
+  pixel_pair_t                sample_rdata;
+  flow_pair_t                 flow_rdata;
+  logic                       ram_en;
+  logic        [RowAddrW-1:0] ram_addr;
+  pixel_t                     row_sample;
+  flow_word_t                 row_flow;
 
-  assign ram_addr   = beat_odd ? wr_addr : rd_addr;
-  assign row_sample = row_lo_sel ? sample_rdata.lo : row_high_sample;
-  assign row_flow   = row_lo_sel ? flow_rdata.lo : row_high_flow;
+  assign ram_en   = live && (!beat_odd || pair_low_real);
+  assign ram_addr = beat_odd ? wr_addr : rd_addr;
 
   always_ff @(posedge clk_i) begin
     if (live && !beat_odd) begin
       pair_low_sample <= beat_in_sample;
       pair_low_flow   <= beat_in_flow;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (live && row_lo_sel) begin
-      row_high_sample <= sample_rdata.hi;
-      row_high_flow   <= flow_rdata.hi;
+      pair_low_real   <= !beat_in_pad;
     end
   end
 
   sgof_ram_sp #(
       .Depth(RowDepth),
-      .Width(2 * SampleW)
+      .Width(2 * PixelW)
   ) u_sample_row (
       .clk_i  (clk_i),
-      .en_i   (live),
+      .en_i   (ram_en),
       .we_i   (beat_odd),
       .addr_i (ram_addr),
       .wdata_i({beat_in_sample, pair_low_sample}),
@@ -297,20 +300,56 @@ module sgof_grad
       .Width(2 * FlowWordW)
   ) u_flow_row (
       .clk_i  (clk_i),
-      .en_i   (live),
+      .en_i   (ram_en),
       .we_i   (beat_odd),
       .addr_i (ram_addr),
       .wdata_i({beat_in_flow, pair_low_flow}),
       .rdata_o(flow_rdata)
   );
 
+  // Read data is valid only in the cycle after the read, because the macro
+  // output changes on a write and is not held while the RAM is idle. It is
+  // captured there and used from the capture until the next read.
+  logic        read_q;
+  pixel_pair_t sample_held;
+  flow_pair_t  flow_held;
+  pixel_pair_t sample_read;
+  flow_pair_t  flow_read;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass.flush) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= ram_en && !beat_odd;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_q) begin
+      sample_held <= sample_rdata;
+      flow_held   <= flow_rdata;
+    end
+  end
+
+  assign sample_read = read_q ? sample_rdata : sample_held;
+  assign flow_read   = read_q ? flow_rdata : flow_held;
+  assign row_sample  = row_lo_sel ? sample_read.lo : row_high_sample;
+  assign row_flow    = row_lo_sel ? flow_read.lo : row_high_flow;
+
+  always_ff @(posedge clk_i) begin
+    if (live && row_lo_sel) begin
+      row_high_sample <= sample_read.hi;
+      row_high_flow   <= flow_read.hi;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Window registers
   // ---------------------------------------------------------------------------
-  sample_t    cur;
-  sample_t    cur_prev;
-  sample_t    row;
-  sample_t    row_prev;
+  pixel_t     cur;
+  pixel_t     cur_prev;
+  pixel_t     row;
+  pixel_t     row_prev;
   flow_word_t flow_row;
   flow_word_t flow_pixel;
   logic       win_valid;

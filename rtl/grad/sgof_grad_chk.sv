@@ -6,7 +6,9 @@ module sgof_grad_chk
   import sgof_pkg::*;
 #(
     parameter int unsigned MAX_WIDTH  = DefaultMaxWidth,
-    parameter int unsigned NUM_STAGES = DefaultNumStages
+    parameter int unsigned NUM_STAGES = DefaultNumStages,
+    parameter int unsigned StGrad     = 4,
+    parameter int unsigned StSum      = 7
 ) (
     input logic                 clk_i,
     input logic                 rst_ni,
@@ -32,7 +34,28 @@ module sgof_grad_chk
     input logic                 pad_beat,
     input logic      [DimW-1:0] in_x,
     input logic      [DimW-1:0] in_y,
-    input logic                 recip_valid
+    input logic                 recip_valid,
+
+    // Enables of the RAMs and multiplier operand registers
+    input logic terms_valid,
+    input logic terms_pad,
+    input logic recip_in,
+    input logic sample_row_en,
+    input logic sample_row_we,
+    input logic flow_row_en,
+    input logic flow_row_we,
+    input logic product_operand_en,
+    input logic seed_operand_en,
+    input logic newton_operand_en,
+
+    // Multiplier operand registers
+    input grad_t                    ex_operand,
+    input grad_t                    ey_operand,
+    input flow_word_t               flow_operand,
+    input logic       [       15:0] mant_operand,
+    input logic       [       11:0] seed_operand,
+    input logic       [       11:0] newton_seed_operand,
+    input logic       [       16:0] corr_operand
 );
 
   // ---------------------------------------------------------------------------
@@ -235,6 +258,109 @@ module sgof_grad_chk
   a_record_no_overrun :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rec_valid |-> rec_ready);
 
+  // ---------------------------------------------------------------------------
+  // Idle enables
+  // ---------------------------------------------------------------------------
+  // Head beat n reaches the row RAMs one cycle later. Beats up to W*H+W push
+  // out real pixels, and a write stores the pair (n-1, n).
+  logic        window_beat;
+  int unsigned window_index;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      window_beat <= 1'b0;
+    end else begin
+      window_beat <= beat;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start || flush) begin
+      window_index <= 0;
+    end else if (window_beat) begin
+      window_index <= window_index + 1;
+    end
+  end
+
+  a_sample_row_en_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample_row_en |-> window_beat && window_index <= pixels + width);
+
+  a_sample_row_en_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sample_row_en && sample_row_we |-> window_index <= pixels);
+
+  a_sample_row_en_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sample_row_en |-> cfg.kind == PassFirst);
+
+  a_flow_row_en_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flow_row_en |-> window_beat && window_index <= pixels + width);
+
+  a_flow_row_en_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flow_row_en && flow_row_we |-> window_index <= pixels);
+
+  a_flow_row_en_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flow_row_en |-> cfg.kind == PassFirst);
+
+  // Real pixels in the terms pipeline, by age. An operand register of stage k
+  // loads the pixel of age k-1.
+  localparam int unsigned Ages = StSum + 5;
+
+  logic            real_in;
+  logic [Ages-1:1] real_held;
+  logic [Ages-1:0] real_age;
+
+  assign real_in  = terms_valid && !terms_pad;
+  assign real_age = {real_held, real_in};
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush) begin
+      real_held <= '0;
+    end else begin
+      real_held <= real_age[Ages-2:0];
+    end
+  end
+
+  // Stage numbers of the terms pipeline, checked here by the reciprocal input
+  a_recip_in_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) recip_in == real_age[StSum]);
+
+  // Ex, Ey and the flow word load together as the operands of the products
+  a_product_operand_en_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) product_operand_en |-> real_age[StGrad-1]);
+
+  a_product_operand_en_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) product_operand_en |-> cfg.kind == PassFirst);
+
+  // Reciprocal stage 3 holds the operands of the seed product, stage 5 those
+  // of the Newton product.
+  a_seed_operand_en_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seed_operand_en |-> real_age[StSum+2]);
+
+  a_seed_operand_en_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seed_operand_en |-> cfg.kind == PassFirst);
+
+  a_newton_operand_en_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) newton_operand_en |-> real_age[StSum+4]);
+
+  a_newton_operand_en_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) newton_operand_en |-> cfg.kind == PassFirst);
+
+  // Operand registers hold while no real pixel reaches them
+  a_product_operands_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !real_age[StGrad-1] |=> $stable(ex_operand) && $stable(ey_operand) && $stable(flow_operand));
+
+  a_seed_operands_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !real_age[StSum+2] |=> $stable(mant_operand) && $stable(seed_operand));
+
+  a_newton_operands_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !real_age[StSum+4] |=> $stable(newton_seed_operand) && $stable(corr_operand));
+
 endmodule
 
 bind sgof_grad sgof_grad_chk #(
@@ -265,5 +391,24 @@ bind sgof_grad sgof_grad_chk #(
     .pad_beat        (pad_beat),
     .in_x            (in_x),
     .in_y            (in_y),
-    .recip_valid     (u_terms.recip_valid)
+    .recip_valid     (u_terms.recip_valid),
+
+    .terms_valid      (u_terms.valid_i),
+    .terms_pad        (u_terms.pad_i),
+    .sample_row_en    (u_sample_row.en_i),
+    .sample_row_we    (u_sample_row.we_i),
+    .flow_row_en      (u_flow_row.en_i),
+    .flow_row_we      (u_flow_row.we_i),
+    .recip_in          (u_terms.u_recip.valid_i),
+    .product_operand_en(u_terms.operand_load),
+    .seed_operand_en   (u_terms.u_recip.seed_load),
+    .newton_operand_en (u_terms.u_recip.newton_load),
+
+    .ex_operand         (u_terms.ex_4),
+    .ey_operand         (u_terms.ey_4),
+    .flow_operand       (u_terms.operand_flow),
+    .mant_operand       (u_terms.u_recip.mant_3),
+    .seed_operand       (u_terms.u_recip.seed_3),
+    .newton_seed_operand(u_terms.u_recip.seed_5),
+    .corr_operand       (u_terms.u_recip.corr_5)
 );

@@ -15,10 +15,10 @@ module sgof_grad_terms
     input logic                  pad_i,
     input logic                  x_last_i,
     input logic                  y_last_i,
-    input logic       [PixW-1:0] a00_i,
-    input logic       [PixW-1:0] a10_i,
-    input logic       [PixW-1:0] a01_i,
-    input logic       [PixW-1:0] a11_i,
+    input sample_t               a00_i,
+    input sample_t               a10_i,
+    input sample_t               a01_i,
+    input sample_t               a11_i,
     input logic       [I2wW-1:0] b00_i,
     input logic       [I2wW-1:0] b10_i,
     input logic       [I2wW-1:0] b01_i,
@@ -34,18 +34,22 @@ module sgof_grad_terms
   // ---------------------------------------------------------------------------
   localparam int unsigned StCube = 1;
   localparam int unsigned StPair = 2;
-  localparam int unsigned StGrad = 3;
-  localparam int unsigned StProd = 4;
-  localparam int unsigned StAcc = 5;
-  localparam int unsigned StSum = 6;
-  localparam int unsigned StRound = 7;
-  localparam int unsigned StConst = 8;
+  localparam int unsigned StSums = 3;
+  localparam int unsigned StGrad = 4;
+  localparam int unsigned StProd = 5;
+  localparam int unsigned StAcc = 6;
+  localparam int unsigned StSum = 7;
+  localparam int unsigned StRound = 8;
+  localparam int unsigned StConst = 9;
   localparam int unsigned RecipLatency = 8;
   localparam int unsigned StOut = StSum + RecipLatency;
 
-  localparam int unsigned SumW = I2wW + 1;  // corner sums and differences
+  localparam int unsigned SumW = SampleW + 1;  // corner sums and differences
+  localparam int unsigned GSumW = SampleW + 4;  // Gx + 32, Gy + 32, Gt + 32
+  localparam int unsigned GShift = SampleFrac - GradFrac + 2;
+  localparam int unsigned GRoundW = GSumW - GShift;
   localparam int unsigned ProdW = GradW + FlowW;
-  localparam int unsigned SquareW = 24;  // |Ex| <= 4080
+  localparam int unsigned SquareW = 2 * GradW - 1;  // Ex = -4096 gives 2^24
   localparam int unsigned AccW = ProdW + 1;
   localparam int unsigned TotalW = ProdW + 2;
   localparam int unsigned RoundW = TotalW - 6;
@@ -70,31 +74,29 @@ module sgof_grad_terms
   // ---------------------------------------------------------------------------
   // Cube with edge replication
   // ---------------------------------------------------------------------------
-  typedef logic [I2wW-1:0] q82_t;
-
-  q82_t a00;
-  q82_t a10;
-  q82_t a01;
-  q82_t a11;
-  q82_t b00;
-  q82_t b10;
-  q82_t b01;
-  q82_t b11;
+  sample_t a00;
+  sample_t a10;
+  sample_t a01;
+  sample_t a11;
+  sample_t b00;
+  sample_t b10;
+  sample_t b01;
+  sample_t b11;
 
   always_ff @(posedge clk_i) begin
     if (stage_load[StCube]) begin
-      a00 <= {a00_i, 2'b00};
-      a10 <= x_last_i ? {a00_i, 2'b00} : {a10_i, 2'b00};
+      a00 <= a00_i;
+      a10 <= x_last_i ? a00_i : a10_i;
       b00 <= b00_i;
       b10 <= x_last_i ? b00_i : b10_i;
       if (y_last_i) begin
-        a01 <= {a00_i, 2'b00};
-        a11 <= x_last_i ? {a00_i, 2'b00} : {a10_i, 2'b00};
+        a01 <= a00_i;
+        a11 <= x_last_i ? a00_i : a10_i;
         b01 <= b00_i;
         b11 <= x_last_i ? b00_i : b10_i;
       end else begin
-        a01 <= {a01_i, 2'b00};
-        a11 <= x_last_i ? {a01_i, 2'b00} : {a11_i, 2'b00};
+        a01 <= a01_i;
+        a11 <= x_last_i ? a01_i : a11_i;
         b01 <= b01_i;
         b11 <= x_last_i ? b01_i : b11_i;
       end
@@ -127,17 +129,46 @@ module sgof_grad_terms
   end
 
   // ---------------------------------------------------------------------------
-  // Ex, Ey, Et
+  // Gx, Gy, Gt with the rounding half
   // ---------------------------------------------------------------------------
-  grad_t ex_3;
-  grad_t ey_3;
-  grad_t et_3;
+  localparam logic signed [GSumW-1:0] GHalf = GSumW'(1 << (GShift - 1));
+
+  logic signed [GSumW-1:0] gx_3;
+  logic signed [GSumW-1:0] gy_3;
+  logic signed [GSumW-1:0] gt_3;
 
   always_ff @(posedge clk_i) begin
-    if (stage_load[StGrad]) begin
-      ex_3 <= GradW'(sum10) + GradW'(sum11) - GradW'(sum00) - GradW'(sum01);
-      ey_3 <= GradW'(sum01) + GradW'(sum11) - GradW'(sum00) - GradW'(sum10);
-      et_3 <= GradW'(diff00) + GradW'(diff10) + GradW'(diff01) + GradW'(diff11);
+    if (stage_load[StSums]) begin
+      gx_3 <= GSumW'(sum10) + GSumW'(sum11) - GSumW'(sum00) - GSumW'(sum01) + GHalf;
+      gy_3 <= GSumW'(sum01) + GSumW'(sum11) - GSumW'(sum00) - GSumW'(sum10) + GHalf;
+      gt_3 <= GSumW'(diff00) + GSumW'(diff10) + GSumW'(diff01) + GSumW'(diff11) + GHalf;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ex, Ey, Et = sat(rnd(G, 6), 13)
+  // ---------------------------------------------------------------------------
+  // The sums lie in +-4 * 65535, so the rounded value lies in -4096 to 4096
+  // and only 4096 needs the clamp.
+  function automatic grad_t round_grad(input logic signed [GSumW-1:0] sum);
+    logic signed [GRoundW-1:0] scaled;
+    scaled = GRoundW'(sum >>> GShift);
+    return (scaled[GRoundW-1:GradW-1] == 2'b01) ? grad_t'((1 << (GradW - 1)) - 1) : scaled[GradW-1:0];
+  endfunction
+
+  logic       operand_load;
+  grad_t      ex_4;
+  grad_t      ey_4;
+  grad_t      et_4;
+  flow_word_t operand_flow;
+
+  assign operand_load = stage_load[StGrad];
+
+  always_ff @(posedge clk_i) begin
+    if (operand_load) begin
+      ex_4 <= round_grad(gx_3);
+      ey_4 <= round_grad(gy_3);
+      et_4 <= round_grad(gt_3);
     end
   end
 
@@ -152,15 +183,15 @@ module sgof_grad_terms
   logic signed [  ProdW-1:0] prod_v;
   logic        [SquareW-1:0] square_x;
   logic        [SquareW-1:0] square_y;
-  grad_t                     et_4;
+  grad_t                     et_5;
 
   always_ff @(posedge clk_i) begin
     if (stage_load[StProd]) begin
-      prod_u   <= ex_q[StGrad] * flow_q[StGrad].u;
-      prod_v   <= ey_q[StGrad] * flow_q[StGrad].v;
+      prod_u   <= ex_q[StGrad] * operand_flow.u;
+      prod_v   <= ey_q[StGrad] * operand_flow.v;
       square_x <= SquareW'(ex_q[StGrad] * ex_q[StGrad]);
       square_y <= SquareW'(ey_q[StGrad] * ey_q[StGrad]);
-      et_4     <= et_3;
+      et_5     <= et_4;
     end
   end
 
@@ -171,8 +202,8 @@ module sgof_grad_terms
   logic        [Alpha2W-1:0] alpha2;
   logic signed [   AccW-1:0] acc_c;
   logic        [  SquareW:0] acc_d;
-  logic signed [  ProdW-1:0] prod_v_5;
-  logic        [SquareW-1:0] square_y_5;
+  logic signed [  ProdW-1:0] prod_v_6;
+  logic        [SquareW-1:0] square_y_6;
   logic signed [ TotalW-1:0] total_c;
   logic        [ DenomW-1:0] denom;
 
@@ -180,17 +211,17 @@ module sgof_grad_terms
 
   always_ff @(posedge clk_i) begin
     if (stage_load[StAcc]) begin
-      acc_c      <= (AccW'(et_4) <<< 7) - AccW'(prod_u);
+      acc_c      <= (AccW'(et_5) <<< 7) - AccW'(prod_u);
       acc_d      <= (SquareW + 1)'(alpha2) + (SquareW + 1)'(square_x);
-      prod_v_5   <= prod_v;
-      square_y_5 <= square_y;
+      prod_v_6   <= prod_v;
+      square_y_6 <= square_y;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (stage_load[StSum]) begin
-      total_c <= TotalW'(acc_c) - TotalW'(prod_v_5);
-      denom   <= DenomW'(acc_d) + DenomW'(square_y_5);
+      total_c <= TotalW'(acc_c) - TotalW'(prod_v_6);
+      denom   <= DenomW'(acc_d) + DenomW'(square_y_6);
     end
   end
 
@@ -202,7 +233,7 @@ module sgof_grad_terms
 
   logic signed [TotalW-1:0] total_half;
   logic signed [RoundW-1:0] rounded;
-  const_t                   const_8;
+  const_t                   const_9;
 
   assign total_half = total_c + TotalW'(1 << (CShift - 1));
 
@@ -215,11 +246,11 @@ module sgof_grad_terms
   always_ff @(posedge clk_i) begin
     if (stage_load[StConst]) begin
       if (rounded > ConstMax) begin
-        const_8 <= ConstW'(ConstMax);
+        const_9 <= ConstW'(ConstMax);
       end else if (rounded < ConstMin) begin
-        const_8 <= ConstW'(ConstMin);
+        const_9 <= ConstW'(ConstMin);
       end else begin
-        const_8 <= ConstW'(rounded);
+        const_9 <= ConstW'(rounded);
       end
     end
   end
@@ -248,9 +279,11 @@ module sgof_grad_terms
   const_t const_q[StConst:StOut];
 
   assign flow_q[0]        = flow_i;
-  assign ex_q[StGrad]     = ex_3;
-  assign ey_q[StGrad]     = ey_3;
-  assign const_q[StConst] = const_8;
+  assign ex_q[StGrad]     = ex_4;
+  assign ey_q[StGrad]     = ey_4;
+  assign const_q[StConst] = const_9;
+
+  assign operand_flow     = flow_q[StGrad];
 
   for (genvar stage = 1; stage <= StOut; stage++) begin : g_flow
     always_ff @(posedge clk_i) begin

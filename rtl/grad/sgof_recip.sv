@@ -84,10 +84,13 @@ module sgof_recip
   // ---------------------------------------------------------------------------
   // 3: table seed
   // ---------------------------------------------------------------------------
+  logic                 seed_load;
   logic [    SeedW-1:0] seed;
   logic [    MantW-1:0] mant_3;
   logic [    SeedW-1:0] seed_3;
   logic [RecipExpW-1:0] exp_3;
+
+  assign seed_load = stage_valid[2];
 
   sgof_recip_table u_table (
       .index_i(mant_2[MantW-2-:IndexW]),
@@ -95,7 +98,7 @@ module sgof_recip
   );
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid[2]) begin
+    if (seed_load) begin
       mant_3 <= mant_2;
       seed_3 <= seed;
       exp_3  <= exp_2;
@@ -120,12 +123,15 @@ module sgof_recip
   // ---------------------------------------------------------------------------
   // 5: d = (2^28 - p) >> 11
   // ---------------------------------------------------------------------------
+  logic                 newton_load;
   logic [    CorrW-1:0] corr_5;
   logic [    SeedW-1:0] seed_5;
   logic [RecipExpW-1:0] exp_5;
 
+  assign newton_load = stage_valid[4];
+
   always_ff @(posedge clk_i) begin
-    if (stage_valid[4]) begin
+    if (newton_load) begin
       corr_5 <= CorrW'((ProdOne - {1'b0, prod_4}) >> CorrShift);
       seed_5 <= seed_4;
       exp_5  <= exp_4;

@@ -46,14 +46,14 @@ module sgof_pyr
   // ---------------------------------------------------------------------------
   // Flat channel views
   // ---------------------------------------------------------------------------
-  logic                          src_valid;
-  logic                          src_ready;
-  logic                          src_eol;
-  logic                          src_eof;
-  logic [Channels-1:0]           lvl_valid;
-  logic [Channels-1:0][PixW-1:0] lvl_data;
-  logic [Channels-1:0]           lvl_ready;
-  logic [Channels-1:0]           lvl_credit_ret;
+  logic                   src_valid;
+  logic                   src_ready;
+  logic                   src_eol;
+  logic                   src_eof;
+  logic    [Channels-1:0] lvl_valid;
+  sample_t [Channels-1:0] lvl_data;
+  logic    [Channels-1:0] lvl_ready;
+  logic    [Channels-1:0] lvl_credit_ret;
 
   assign src_valid         = src.valid;
   assign src_eol           = src.eol;
@@ -78,25 +78,28 @@ module sgof_pyr
   // ---------------------------------------------------------------------------
   // Stage l reads level l and writes level l+1. stage_open is high when the
   // stage takes an element in this cycle or is not built in this pass.
-  logic [Channels-1:0]           stage_open;
-  logic [Channels-1:0]           next_open;
-  logic [Channels-1:0]           out_valid;
-  logic [Channels-1:0]           out_ready;
-  logic [Channels-1:0][PixW-1:0] out_data;
-  logic [Channels-1:0]           stage_busy;
-  logic [Channels-1:0]           credit_ok;
-  logic [Channels-1:0]           send;
-  logic                          busy;
+  logic    [Channels-1:0] stage_open;
+  logic    [Channels-1:0] next_open;
+  logic    [Channels-1:0] out_valid;
+  logic    [Channels-1:0] out_ready;
+  sample_t [Channels-1:0] out_data;
+  logic    [Channels-1:0] stage_busy;
+  logic    [Channels-1:0] credit_ok;
+  logic    [Channels-1:0] send;
+  logic                   busy;
 
   // With no level to build, the frame is read and dropped so that the pass ends.
   assign src_ready = pyr_pass && stage_open[0];
 
   for (genvar level = 0; level < Channels; level++) begin : g_stage
     if (level < Stages) begin : g_built
-      logic            build;
-      logic            in_valid;
-      logic            in_ready;
-      logic [PixW-1:0] in_data;
+      // Stage 0 takes the frame bytes, the others the samples of the level above
+      localparam int unsigned InW = (level == 0) ? PixW : SampleW;
+
+      logic           build;
+      logic           in_valid;
+      logic           in_ready;
+      logic [InW-1:0] in_data;
 
       assign build             = pyr_pass && (level < int'(builds));
       assign stage_open[level] = !build || in_ready;
@@ -110,7 +113,8 @@ module sgof_pyr
       end
 
       sgof_pyr_stage #(
-          .MaxWidth((MAX_WIDTH + (1 << level) - 1) >> level)
+          .MaxWidth((MAX_WIDTH + (1 << level) - 1) >> level),
+          .InW     (InW)
       ) u_stage (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),

@@ -6,6 +6,7 @@ module sgof_pyr_stage
   import sgof_pkg::*;
 #(
     parameter  int unsigned MaxWidth  = DefaultMaxWidth,
+    parameter  int unsigned InW       = SampleW,
     localparam int unsigned MaxPairs  = (MaxWidth + 3) / 4,
     localparam int unsigned PairAddrW = (MaxPairs > 1) ? $clog2(MaxPairs) : 1
 ) (
@@ -17,13 +18,13 @@ module sgof_pyr_stage
     input logic [DimW-1:0] width_i,
     input logic [DimW-1:0] height_i,
 
-    input  logic            in_valid_i,
-    output logic            in_ready_o,
-    input  logic [PixW-1:0] in_data_i,
+    input  logic           in_valid_i,
+    output logic           in_ready_o,
+    input  logic [InW-1:0] in_data_i,
 
-    output logic            out_valid_o,
-    input  logic            out_ready_i,
-    output logic [PixW-1:0] out_data_o,
+    output logic    out_valid_o,
+    input  logic    out_ready_i,
+    output sample_t out_data_o,
 
     output logic busy_o
 );
@@ -31,10 +32,14 @@ module sgof_pyr_stage
   // ---------------------------------------------------------------------------
   // Widths and types
   // ---------------------------------------------------------------------------
+  // The input is the frame in whole grey levels (InW = 8) or a Q8.8 level
+  // (InW = 16). The 5x5 sum carries InFrac + 8 fractional bits.
+  localparam int unsigned InFrac = InW - PixW;
   localparam int unsigned SlotW = DimW + 1;
-  localparam int unsigned RowSumW = PixW + 4;  // 16 * 255
+  localparam int unsigned RowSumW = InW + 4;
   localparam int unsigned PairW = 2 * RowSumW;
-  localparam int unsigned FullSumW = PixW + 8;  // 256 * 255 + 128
+  localparam int unsigned FullSumW = InW + 8;
+  localparam int unsigned Half = (InFrac > 0) ? (1 << (InFrac - 1)) : 0;
   localparam int unsigned Taps = 5;
   localparam int unsigned Lines = Taps - 1;
   localparam int unsigned OutDepth = 8;
@@ -138,11 +143,11 @@ module sgof_pyr_stage
   // ---------------------------------------------------------------------------
   // P1: pixel window and slot decode
   // ---------------------------------------------------------------------------
-  logic  [PixW-1:0] window   [Taps];
-  logic  [PixW-1:0] pixel;
-  logic             p1_valid;
-  slot_t            p1_slot;
-  slot_t            slot;
+  logic  [InW-1:0] window   [Taps];
+  logic  [InW-1:0] pixel;
+  logic            p1_valid;
+  slot_t           p1_slot;
+  slot_t           slot;
 
   assign pixel = pixel_slot ? in_data_i : window[0];
 
@@ -329,12 +334,14 @@ module sgof_pyr_stage
   // ---------------------------------------------------------------------------
   // P5: vertical sum, rounding and output FIFO
   // ---------------------------------------------------------------------------
-  logic                p5_valid;
-  logic [FullSumW-1:0] outer_sum;
-  logic [FullSumW-1:0] inner_sum;
-  logic [    PixW-1:0] rounded;
-  logic                fifo_in_ready;
-  logic [    ResW-1:0] fifo_count;
+  // A frame input gives level 1 exactly, with no rounding. The weights sum to
+  // 256, so a rounded sample never exceeds the largest input sample.
+  logic                   p5_valid;
+  logic    [FullSumW-1:0] outer_sum;
+  logic    [FullSumW-1:0] inner_sum;
+  sample_t                rounded;
+  logic                   fifo_in_ready;
+  logic    [    ResW-1:0] fifo_count;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
@@ -352,11 +359,11 @@ module sgof_pyr_stage
     end
   end
 
-  assign rounded = PixW'((outer_sum + inner_sum + FullSumW'(8'd128)) >> 8);
+  assign rounded = SampleW'((outer_sum + inner_sum + FullSumW'(Half)) >> InFrac);
   assign pop     = out_valid_o && out_ready_i;
 
   sgof_fifo #(
-      .Width(PixW),
+      .Width(SampleW),
       .Depth(OutDepth)
   ) u_out_fifo (
       .clk_i      (clk_i),

@@ -6,6 +6,7 @@ module sgof_pyr_stage_chk
   import sgof_pkg::*;
 #(
     parameter int unsigned OutDepth = 8,
+    parameter int unsigned Lines    = 4,
     localparam int unsigned SlotW   = DimW + 1,
     localparam int unsigned ResW    = $clog2(OutDepth + 1)
 ) (
@@ -13,6 +14,7 @@ module sgof_pyr_stage_chk
     input logic             rst_ni,
     input logic             start_i,
     input logic             flush_i,
+    input logic             build_i,
     input logic [SlotW-1:0] width_q,
     input logic [SlotW-1:0] height_q,
     input logic             running,
@@ -24,7 +26,8 @@ module sgof_pyr_stage_chk
     input logic [ ResW-1:0] reserved,
     input logic             p5_valid,
     input logic             fifo_in_ready,
-    input logic [ ResW-1:0] fifo_count
+    input logic [ ResW-1:0] fifo_count,
+    input logic [Lines-1:0] ram_en
 );
 
   // ---------------------------------------------------------------------------
@@ -102,6 +105,32 @@ module sgof_pyr_stage_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (reserved <= ResW'(OutDepth)) && (fifo_count <= reserved));
 
+  // ---------------------------------------------------------------------------
+  // Line RAM enables
+  // ---------------------------------------------------------------------------
+  // A line RAM is accessed two cycles after its slot is admitted, and only in
+  // a pass that builds this stage's level.
+  logic [1:0] slot_age;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i || flush_i) begin
+      slot_age <= '0;
+    end else begin
+      slot_age <= {slot_age[0], advance};
+    end
+  end
+
+  for (genvar line = 0; line < Lines; line++) begin : g_line
+    a_ram_en_slot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en[line] |-> slot_age[1]);
+
+    a_ram_en_pass :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en[line] |-> build_i);
+  end
+
 endmodule
 
-bind sgof_pyr_stage sgof_pyr_stage_chk #(.OutDepth(OutDepth)) u_sgof_pyr_stage_chk (.*);
+bind sgof_pyr_stage sgof_pyr_stage_chk #(
+    .OutDepth(OutDepth),
+    .Lines   (Lines)
+) u_sgof_pyr_stage_chk (.*);

@@ -89,6 +89,9 @@ module tb_sgof_grad #(
   int            chain_delay;
   int            min_rate;
   int            expect_dry;
+  int            level;
+  int            next_level;
+  int            min_saturated;
 
   // ---------------------------------------------------------------------------
   // Frames and expected beats
@@ -96,14 +99,16 @@ module tb_sgof_grad #(
   int            pass_width;
   int            pass_height;
   int            pixels;
-  int            i1_img       [];
-  int            j_img        [];
-  int            wu_img       [];
-  int            wv_img       [];
-  logic   [63:0] expect_rec   [];
-  logic   [31:0] expect_flow  [];
+  int            i1_img        [];
+  int            j_img         [];
+  int            wu_img        [];
+  int            wv_img        [];
+  logic   [63:0] expect_rec    [];
+  logic   [31:0] expect_flow   [];
   longint        largest_c;
   longint        largest_d;
+  int            saturated;
+  int            i1_full;
 
   function automatic int unsigned name_hash(input string name);
     int unsigned hash;
@@ -122,12 +127,14 @@ module tb_sgof_grad #(
     return ($urandom_range(1, 0) == 0) ? first : second;
   endfunction
 
+  // I1 is a byte at level 0 and a Q8.8 sample above it. J is always Q8.8.
   task automatic make_scene(input string name, input int scene_width, input int scene_height);
     int block_value[];
     int blocks_x;
     pass_width  = scene_width;
     pass_height = scene_height;
     pixels      = scene_width * scene_height;
+    i1_full     = (level == 0) ? 255 : 65535;
     i1_img      = new[pixels];
     j_img       = new[pixels];
     wu_img      = new[pixels];
@@ -143,56 +150,65 @@ module tb_sgof_grad #(
         index = y * scene_width + x;
         case (name)
           "noise": begin
-            i1_img[index] = rand_range(0, 255);
-            j_img[index]  = rand_range(0, 1020);
+            i1_img[index] = rand_range(0, i1_full);
+            j_img[index]  = rand_range(0, 65535);
             wu_img[index] = rand_range(-4096, 4095);
             wv_img[index] = rand_range(-4096, 4095);
           end
           "flat": begin
-            i1_img[index] = 77;
-            j_img[index]  = 308;
+            i1_img[index] = (level == 0) ? 77 : 77 * 256;
+            j_img[index]  = 77 * 256;
             wu_img[index] = rand_range(-32768, 32767);
             wv_img[index] = rand_range(-32768, 32767);
           end
           "flat_offset": begin
-            i1_img[index] = 77;
-            j_img[index]  = 500;
+            i1_img[index] = (level == 0) ? 77 : 19712 + 93;
+            j_img[index]  = 32000;
             wu_img[index] = rand_range(-32768, 32767);
             wv_img[index] = rand_range(-32768, 32767);
           end
           "extreme": begin
-            i1_img[index] = pick(0, 255);
-            j_img[index]  = pick(0, 1020);
+            i1_img[index] = pick(0, i1_full);
+            j_img[index]  = pick(0, 65535);
             wu_img[index] = pick(-32768, 32767);
             wv_img[index] = pick(-32768, 32767);
           end
           "dark": begin
             i1_img[index] = 0;
-            j_img[index]  = 1020;
+            j_img[index]  = 65535;
             wu_img[index] = pick(-32768, 32767);
             wv_img[index] = pick(-32768, 32767);
           end
           "bright": begin
-            i1_img[index] = 255;
+            i1_img[index] = i1_full;
             j_img[index]  = 0;
             wu_img[index] = pick(-32768, 32767);
             wv_img[index] = pick(-32768, 32767);
           end
           "stripes": begin
-            i1_img[index] = 255 * (x % 2);
-            j_img[index]  = 1020 * (x % 2);
+            i1_img[index] = i1_full * (x % 2);
+            j_img[index]  = 65535 * (x % 2);
             wu_img[index] = (x % 2 == 0) ? -32768 : 32767;
             wv_img[index] = pick(-32768, 32767);
           end
+          "rows": begin
+            i1_img[index] = i1_full * (y % 2);
+            j_img[index]  = 65535 * (y % 2);
+            wu_img[index] = pick(-32768, 32767);
+            wv_img[index] = (y % 2 == 0) ? -32768 : 32767;
+          end
           "blocks": begin
-            i1_img[index] = block_value[(y/8)*blocks_x+x/8];
-            j_img[index]  = 4 * block_value[(y/8)*blocks_x+(x>0?x-1 : 0)/8];
+            i1_img[index] = block_value[(y/8)*blocks_x+x/8] * ((level == 0) ? 1 : 256);
+            j_img[index]  = 256 * block_value[(y/8)*blocks_x+(x>0?x-1 : 0)/8] + rand_range(0, 255);
             wu_img[index] = rand_range(-256, 255);
             wv_img[index] = rand_range(-256, 255);
           end
           "ramp": begin
             i1_img[index] = (3 * x + 5 * y) % 256;
-            j_img[index]  = 4 * ((3 * x + 5 * y + 2) % 256) + rand_range(0, 3);
+            if (level != 0) begin
+              i1_img[index] = 256 * i1_img[index] + rand_range(0, 255);
+            end
+            j_img[index]  = 256 * ((3 * x + 5 * y + 2) % 256) + rand_range(0, 255);
             wu_img[index] = 128 * x - 64 * y;
             wv_img[index] = -32 * x + 96 * y;
             wu_img[index] = (wu_img[index] > 32767) ? 32767 : wu_img[index];
@@ -214,7 +230,7 @@ module tb_sgof_grad #(
     int cy;
     cx = (x > pass_width - 1) ? pass_width - 1 : x;
     cy = (y > pass_height - 1) ? pass_height - 1 : y;
-    return 4 * i1_img[cy*pass_width+cx];
+    return (level == 0) ? 256 * i1_img[cy*pass_width+cx] : i1_img[cy*pass_width+cx];
   endfunction
 
   function automatic int sample_b(input int x, input int y);
@@ -225,16 +241,31 @@ module tb_sgof_grad #(
     return j_img[cy*pass_width+cx];
   endfunction
 
+  // sat(rnd(g, 6), 13)
+  function automatic longint round_grad(input longint g);
+    longint value;
+    value = (g + 32) >>> 6;
+    if (value > 4095) begin
+      saturated++;
+      return 4095;
+    end
+    return (value < -4096) ? -4096 : value;
+  endfunction
+
   task automatic make_expect(input int alpha2_value);
     expect_rec  = new[pixels];
     expect_flow = new[pixels];
     largest_c   = 0;
     largest_d   = 0;
+    saturated   = 0;
     for (int y = 0; y < pass_height; y++) begin
       for (int x = 0; x < pass_width; x++) begin
         int     index;
         int     x1;
         int     y1;
+        longint gx;
+        longint gy;
+        longint gt;
         longint ex;
         longint ey;
         longint et;
@@ -246,12 +277,15 @@ module tb_sgof_grad #(
         index = y * pass_width + x;
         x1 = x + 1;
         y1 = y + 1;
-        ex = sample_a(x1, y) - sample_a(x, y) + sample_a(x1, y1) - sample_a(x, y1) + sample_b(x1, y) -
+        gx = sample_a(x1, y) - sample_a(x, y) + sample_a(x1, y1) - sample_a(x, y1) + sample_b(x1, y) -
             sample_b(x, y) + sample_b(x1, y1) - sample_b(x, y1);
-        ey = sample_a(x, y1) - sample_a(x, y) + sample_a(x1, y1) - sample_a(x1, y) + sample_b(x, y1) -
+        gy = sample_a(x, y1) - sample_a(x, y) + sample_a(x1, y1) - sample_a(x1, y) + sample_b(x, y1) -
             sample_b(x, y) + sample_b(x1, y1) - sample_b(x1, y);
-        et = sample_b(x, y) - sample_a(x, y) + sample_b(x1, y) - sample_a(x1, y) + sample_b(x, y1) -
+        gt = sample_b(x, y) - sample_a(x, y) + sample_b(x1, y) - sample_a(x1, y) + sample_b(x, y1) -
             sample_a(x, y1) + sample_b(x1, y1) - sample_a(x1, y1);
+        ex = round_grad(gx);
+        ey = round_grad(gy);
+        et = round_grad(gt);
         total = 128 * et - ex * wu_img[index] - ey * wv_img[index];
         c = (total + 32) >>> 6;
         if (c > (64'sd1 <<< 22) - 1) begin
@@ -288,9 +322,15 @@ module tb_sgof_grad #(
       if (!i1.valid || i1.ready) begin
         if (next < pixels && rand_range(0, 99) >= in_gap) begin
           i1.valid <= 1'b1;
-          i1.data  <= 64'(i1_img[next]);
-          i1.eol   <= (next % pass_width == pass_width - 1);
-          i1.eof   <= (next == pixels - 1);
+          // Bits above the element carry noise, which the unit must ignore
+          i1.data  <= {$urandom(), $urandom()};
+          if (level == 0) begin
+            i1.data[7:0] <= 8'(i1_img[next]);
+          end else begin
+            i1.data[15:0] <= 16'(i1_img[next]);
+          end
+          i1.eol <= (next % pass_width == pass_width - 1);
+          i1.eof <= (next == pixels - 1);
         end else begin
           i1.valid <= 1'b0;
         end
@@ -309,7 +349,7 @@ module tb_sgof_grad #(
       if (!warp.valid || warp.ready) begin
         if (next < pixels && rand_range(0, 99) >= in_gap) begin
           warp.valid      <= 1'b1;
-          warp.sample.i2w <= 10'(j_img[next]);
+          warp.sample.i2w <= 16'(j_img[next]);
           warp.sample.w.u <= 16'(wu_img[next]);
           warp.sample.w.v <= 16'(wv_img[next]);
         end else begin
@@ -471,8 +511,8 @@ module tb_sgof_grad #(
         flow_takes    <= 0;
         rec_takes     <= 0;
       end
-      flow_dry      <= flow_dry + int'(credit_model != 0 && first_pass && flow_credits == 0);
-      rec_dry       <= rec_dry + int'(credit_model != 0 && first_pass && rec_credits == 0);
+      flow_dry <= flow_dry + int'(credit_model != 0 && first_pass && flow_credits == 0);
+      rec_dry  <= rec_dry + int'(credit_model != 0 && first_pass && rec_credits == 0);
     end
   end
 
@@ -487,7 +527,7 @@ module tb_sgof_grad #(
   int     beats;
   int     out_count;
   int     out_pads;
-  longint head_cycle[];
+  longint head_cycle  [];
   longint latency;
   longint first_admit;
   longint last_admit;
@@ -516,8 +556,8 @@ module tb_sgof_grad #(
         $fatal(1, "credit taken without credit at cycle %0d", cycle);
       end
       if (head_beat && !quiet) begin
-        int  flow_from;
-        int  rec_from;
+        int   flow_from;
+        int   rec_from;
         logic flow_expect;
         logic rec_expect;
         flow_from   = (stages + 1) * (pass_width + 1);
@@ -598,6 +638,7 @@ module tb_sgof_grad #(
   task automatic pulse_start(input pass_kind_e kind, input int records_on);
     pass.cfg               <= '0;
     pass.cfg.kind          <= kind;
+    pass.cfg.level         <= LevelW'(level);
     pass.cfg.width         <= DimW'(pass_width);
     pass.cfg.height        <= DimW'(pass_height);
     pass.cfg.active_stages <= 4'(stages);
@@ -683,7 +724,11 @@ module tb_sgof_grad #(
              pass_height, pixels, out_pads, latency);
     $display("info: %0.3f pixels per clock, buffer peaks %0d and %0d, W0 out of credit %0d cycles, W1 %0d",
              rate, flow_peak, rec_peak, flow_dry - flow_dry_start, rec_dry - rec_dry_start);
-    $display("info: largest |C| %0d, largest D %0d", largest_c, largest_d);
+    $display("info: largest |C| %0d, largest D %0d, %0d gradients saturated", largest_c, largest_d,
+             saturated);
+    if (saturated < min_saturated) begin
+      $fatal(1, "%0d gradients saturated, expected at least %0d", saturated, min_saturated);
+    end
     if (min_rate > 0 && rate * 100.0 < real'(min_rate)) begin
       $fatal(1, "%0.3f pixels per clock, below %0d percent", rate, min_rate);
     end
@@ -692,6 +737,19 @@ module tb_sgof_grad #(
     end
     drive_on <= 1'b0;
     @(posedge clk);
+    check_idle_between("after pass");
+  endtask
+
+  // No pass: inputs offered, nothing may move
+  task automatic check_idle_between(input string name);
+    pass.cfg.kind <= PassNone;
+    quiet         <= 1'b1;
+    drive_on      <= 1'b1;
+    repeat (64) @(posedge clk);
+    drive_on <= 1'b0;
+    quiet    <= 1'b0;
+    @(posedge clk);
+    $display("info: idle %s checked", name);
   endtask
 
   task automatic run_flushed_pass(input string name, input int scene_width, input int scene_height);
@@ -709,6 +767,7 @@ module tb_sgof_grad #(
     quiet    <= 1'b0;
     drive_on <= 1'b0;
     @(posedge clk);
+    check_idle_between("after flush");
     $display("info: %s %0dx%0d flushed after %0d cycles, %0d pixels admitted, %0d beats out", name,
              scene_width, scene_height, flush_at, admitted, out_count);
   endtask
@@ -724,6 +783,33 @@ module tb_sgof_grad #(
     quiet    <= 1'b0;
     @(posedge clk);
   endtask
+
+  // Watchdog at four times the expected length of the test. A beat waits for
+  // the input gaps and the credit gate, and with the credit model for the
+  // mean drain rate of the channel buffers.
+  function automatic longint pass_cycles(input int pass_w, input int pass_h);
+    longint beats_total;
+    real    per_beat;
+    real    drain_pct;
+    beats_total = longint'(pass_w) * longint'(pass_h) + longint'(stages + 1) * longint'(pass_w + 1);
+    per_beat    = 100.0 / real'(100 - in_gap) * 100.0 / real'(100 - credit_gap);
+    if (credit_model != 0) begin
+      drain_pct = real'(slow_drain) / 100.0 * 2.0 + real'(100 - slow_drain) / 100.0 * real'(drain_low + drain) / 2.0;
+      if (100.0 / drain_pct > per_beat) begin
+        per_beat = 100.0 / drain_pct;
+      end
+    end
+    return longint'(real'(beats_total) * per_beat) + 200 * longint'(Credits) + 10 * longint'(pass_w) + 2000;
+  endfunction
+
+  function automatic longint watchdog_cycles();
+    longint total;
+    total = 3 * pass_cycles(width, height);
+    if (next_width > 0) begin
+      total += pass_cycles(next_width, next_height);
+    end
+    return 4 * total;
+  endfunction
 
   initial begin
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "grey_heron";
@@ -745,8 +831,12 @@ module tb_sgof_grad #(
     if (!$value$plusargs("chain_delay=%d", chain_delay)) chain_delay = 20 * NUM_STAGES + 4;
     if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
     if (!$value$plusargs("expect_dry=%d", expect_dry)) expect_dry = 0;
-    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 4000000;
+    if (!$value$plusargs("level=%d", level)) level = 0;
+    if (!$value$plusargs("next_level=%d", next_level)) next_level = level;
+    if (!$value$plusargs("min_saturated=%d", min_saturated)) min_saturated = 0;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = watchdog_cycles();
     void'($urandom(name_hash(seed_name)));
+    $display("info: watchdog at %0d cycles", max_cycles);
 
     rst_n      = 1'b0;
     drive_on   = 1'b0;
@@ -766,6 +856,7 @@ module tb_sgof_grad #(
     run_pass(scene, width, height);
     if (next_width > 0) begin
       records = 1 - records;
+      level   = next_level;
       run_pass(scene, next_width, next_height);
     end
     $display("TB PASS");

@@ -68,6 +68,7 @@ module sgof_pyr_tb
   int    passes;
   int    flush_at;
   int    builds;
+  int    min_rate;
   int unsigned seed;
 
   // ---------------------------------------------------------------------------
@@ -117,11 +118,20 @@ module sgof_pyr_tb
     end
   endfunction
 
+  // Cycles a pass needs at the set gap and stall rates, with level 1 and the
+  // channel buffer as the slowest output
+  function automatic longint pass_cycles(int w, int h);
+    longint in_cycles = longint'(w + 2) * longint'(h + 2) * 100 / longint'(100 - gap_pct);
+    longint out_cycles = (longint'(w) * longint'(h) / 4 + longint'(w) + longint'(WrCredits)) * 100
+        / longint'(100 - stall_pct);
+    return in_cycles + out_cycles + 200;
+  endfunction
+
   function automatic int clamp(int value, int low, int high);
     return (value < low) ? low : (value > high) ? high : value;
   endfunction
 
-  // Direct 5x5 form of the algorithm, one level down
+  // Direct 5x5 form of the algorithm, one level down, on Q8.8 samples
   function automatic void reference_down(input int src_pix[], input int w, input int h, output int dst_pix[]);
     int wo = (w + 1) / 2;
     int ho = (h + 1) / 2;
@@ -143,7 +153,10 @@ module sgof_pyr_tb
 
   function automatic void build_reference(int w, int h);
     int level_pix[];
-    level_pix  = frame;
+    level_pix = new[w * h];
+    foreach (frame[index]) begin
+      level_pix[index] = 256 * frame[index];
+    end
     level_w[0] = w;
     level_h[0] = h;
     for (int level = 0; level < Channels; level++) begin
@@ -325,21 +338,31 @@ module sgof_pyr_tb
   task automatic full_pass(int w, int h, int unsigned image_seed);
     bit finished;
     longint unsigned first_cycle;
+    longint unsigned input_cycles;
+    real rate;
     load_frame(w, h, image_seed);
     start_pass(PassPyr, DimW'(w), DimW'(h));
     first_cycle = cycle;
     source_on <= 1'b1;
     finished = 1'b0;
+    input_cycles = 0;
     while (!finished) begin
       @(posedge clk);
+      if (input_cycles == 0 && source_taken == source_total) begin
+        input_cycles = cycle - first_cycle;
+      end
       finished = (source_taken == source_total) && !dut.busy;
       for (int level = 0; level < Channels; level++) begin
         finished &= (sink_received[level] == expect_pix[level].size());
       end
     end
     source_on <= 1'b0;
-    $display("pass %0dx%0d %s: %0d, %0d, %0d elements in %0d cycles", w, h, image_name, sink_received[0],
-             sink_received[1], sink_received[2], cycle - first_cycle);
+    rate = real'(source_total) / real'(input_cycles);
+    $display("pass %0dx%0d %s: %0d, %0d, %0d elements in %0d cycles, level 0 taken at %0.4f per clock", w, h,
+             image_name, sink_received[0], sink_received[1], sink_received[2], cycle - first_cycle, rate);
+    if (min_rate > 0 && rate * 100.0 < real'(min_rate)) begin
+      $fatal(1, "level 0 taken at %0.4f per clock, below %0d percent", rate, min_rate);
+    end
 
     // Nothing more may come out
     repeat (64) begin
@@ -415,12 +438,16 @@ module sgof_pyr_tb
     if (!$value$plusargs("passes=%d", passes)) passes = 1;
     if (!$value$plusargs("flush_at=%d", flush_at)) flush_at = -1;
     if (!$value$plusargs("builds=%d", builds)) builds = PYR_LEVELS - 1;
+    if (!$value$plusargs("min_rate=%d", min_rate)) min_rate = 0;
 
     if (width > int'(MAX_WIDTH) || width2 > int'(MAX_WIDTH)) begin
       $fatal(1, "width above MAX_WIDTH %0d", MAX_WIDTH);
     end
     if (flush_at > width * height) begin
       $fatal(1, "flush_at %0d is not inside the frame", flush_at);
+    end
+    if (gap_pct < 0 || gap_pct > 95 || stall_pct < 0 || stall_pct > 95) begin
+      $fatal(1, "gap_pct and stall_pct must lie in 0 to 95");
     end
     if (builds < 0 || builds > int'(PYR_LEVELS) - 1) begin
       $fatal(1, "builds %0d outside 0 to %0d", builds, PYR_LEVELS - 1);
@@ -435,7 +462,13 @@ module sgof_pyr_tb
       expect_pix[level]    = new[0];
     end
 
-    cycle_limit = 64'(width * height + width2 * height2) * 64'(passes + 2) * 40 + 200000;
+    // Watchdog at three times the expected length of the whole test
+    cycle_limit = 2 * pass_cycles(width, height);
+    for (int index = 0; index < passes; index++) begin
+      cycle_limit += (index % 2 == 0) ? pass_cycles(width, height) : pass_cycles(width2, height2);
+    end
+    cycle_limit = 3 * cycle_limit + 1000;
+    $display("watchdog at %0d cycles", cycle_limit);
     $display("sgof_pyr_tb: MAX_WIDTH %0d, PYR_LEVELS %0d, builds %0d, %0dx%0d, %s, seed %s", MAX_WIDTH,
              PYR_LEVELS, builds, width, height, image_name, seed_name);
 
