@@ -67,14 +67,17 @@ pulse. The use of the channels is listed below.
 ==========  ===================  =====================  ==========================
 Channel     Pyramid pass         First pass, level l    Later pass, level l
 ==========  ===================  =====================  ==========================
-R0          new frame, 1 B       I1 level l, 1 B        flow level l, 4 B
+R0          new frame, 1 B       I1 level l, 1 or 2 B   flow level l, 4 B
 R1          unused               coarse flow l+1, 4 B   records, 8 B
                                  (when l < L-1)
 fill        unused               I2 level l lines       unused
-W0          new level 1, 1 B     flow level l, 4 B      flow level l, 4 B
-W1          new level 2, 1 B     records, 8 B (P>1)     unused
-W2          new level 3, 1 B     unused                 unused
+W0          new level 1, 2 B     flow level l, 4 B      flow level l, 4 B
+W1          new level 2, 2 B     records, 8 B (P>1)     unused
+W2          new level 3, 2 B     unused                 unused
 ==========  ===================  =====================  ==========================
+
+Level 0 of an image is read in 1-byte elements, and levels 1 and up in
+2-byte Q8.8 samples.
 
 ``sgof_route`` connects R0 to ``sgof_pyr``, ``sgof_grad`` or ``sgof_iter``,
 R1 to ``sgof_warp`` or ``sgof_iter``, W0 to ``sgof_pyr`` or ``sgof_iter``, W1
@@ -242,5 +245,32 @@ horizontal row sums, which arrive at most every second slot, so their
 per-row pairs lose no access at odd widths. A pyramid stage spends one or
 two extra slots at the end of every row, so level 0 is taken at slightly
 under one pixel per clock. Every write is a whole word, and the enable
-is asserted only for a valid pixel. Multiplier operand registers load only for
-a valid pixel. The latency FIFO of the cache uses ``sgof_ram_1r1w``.
+is asserted only for a valid pixel, which in a pyramid stage is an admitted
+slot. The gradient unit skips the row writes of pad beats whose pair holds no
+pixel of the frame. Read data is valid only in the cycle after the read,
+because a macro output changes on a write and is not held while the RAM is
+idle, so a unit that uses it later captures it in that cycle. Multiplier
+operand registers load only for a valid pixel. The latency FIFO of the cache
+uses ``sgof_ram_1r1w``.
+
+Pyramid stage l filters level l into level l+1. Stage 0 takes the frame
+bytes, so its row sums are 12 bits wide and it writes level 1 exactly, without
+rounding. The other stages take Q8.8 samples, have 20-bit row sums and round
+by ``(S + 128) >> 8``. Every stage writes 16-bit Q8.8 samples. The gradient
+unit widens the I1 bytes of level 0 to Q8.8 on entry, so its row RAM holds a
+16-bit I1 and a 16-bit J sample of every pixel at every level. The line RAMs
+of the two units are listed below, with W standing for MAX_WIDTH and the sizes
+given at MAX_WIDTH 1280. Stage l is present for l < PYR_LEVELS-1.
+
+=========================  =====  ===================  ====  =====================
+RAM                        Count  Words                Bits  At MAX_WIDTH 1280
+=========================  =====  ===================  ====  =====================
+pyramid stage 0 lines      4      ceil(W/4)            24    4 x 320 x 24
+pyramid stage l lines      4      ceil(ceil(W/2^l)/4)  40    4 x 160 x 40 (l = 1),
+                                                             4 x 80 x 40 (l = 2)
+gradient I1 and J row      1      ceil(W/2)            64    640 x 64
+gradient flow row          1      ceil(W/2)            64    640 x 64
+=========================  =====  ===================  ====  =====================
+
+A pyramid word holds the row sums of two output columns, and a gradient word
+the samples or flow words of two consecutive pixels.
