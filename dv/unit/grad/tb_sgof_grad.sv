@@ -784,31 +784,33 @@ module tb_sgof_grad #(
     @(posedge clk);
   endtask
 
-  // Watchdog at four times the expected length of the test. A beat waits for
-  // the input gaps and the credit gate, and with the credit model for the
-  // mean drain rate of the channel buffers.
+  // Watchdog at three times the expected length of the test. A beat waits for
+  // the input gaps and the credit gate, and every element for the mean drain
+  // rate of its channel buffer.
   function automatic longint pass_cycles(input int pass_w, input int pass_h);
+    longint pixels_total;
     longint beats_total;
-    real    per_beat;
+    real    in_cycles;
     real    drain_pct;
-    beats_total = longint'(pass_w) * longint'(pass_h) + longint'(stages + 1) * longint'(pass_w + 1);
-    per_beat    = 100.0 / real'(100 - in_gap) * 100.0 / real'(100 - credit_gap);
-    if (credit_model != 0) begin
-      drain_pct = real'(slow_drain) / 100.0 * 2.0 + real'(100 - slow_drain) / 100.0 * real'(drain_low + drain) / 2.0;
-      if (100.0 / drain_pct > per_beat) begin
-        per_beat = 100.0 / drain_pct;
-      end
-    end
-    return longint'(real'(beats_total) * per_beat) + 200 * longint'(Credits) + 10 * longint'(pass_w) + 2000;
+    real    drain_cycles;
+    pixels_total = longint'(pass_w) * longint'(pass_h);
+    beats_total = pixels_total + longint'(stages + 1) * longint'(pass_w + 1);
+    in_cycles = real'(beats_total) * 100.0 / real'(100 - in_gap) * 100.0 / real'(100 - credit_gap);
+    drain_pct = real'(slow_drain) / 50.0 + real'(100 - slow_drain) / 100.0 * real'(drain_low + drain) / 2.0;
+    drain_cycles = real'(pixels_total) * 100.0 / drain_pct;
+    return longint'(in_cycles + drain_cycles) + longint'(chain_delay) + 4 * longint'(pass_w) + 1000;
   endfunction
 
   function automatic longint watchdog_cycles();
     longint total;
-    total = 3 * pass_cycles(width, height);
+    total = pass_cycles(width, height) + 4 * longint'(width) + 200;
+    if (flush_at > 0) begin
+      total += longint'(flush_at) + 4 * longint'(width) + 200;
+    end
     if (next_width > 0) begin
       total += pass_cycles(next_width, next_height);
     end
-    return 4 * total;
+    return 3 * total;
   endfunction
 
   initial begin
@@ -859,6 +861,7 @@ module tb_sgof_grad #(
       level   = next_level;
       run_pass(scene, next_width, next_height);
     end
+    $display("info: %0d cycles, watchdog at %0d", cycle, max_cycles);
     $display("TB PASS");
     $finish;
   end

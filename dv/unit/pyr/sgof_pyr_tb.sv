@@ -124,7 +124,7 @@ module sgof_pyr_tb
     longint in_cycles = longint'(w + 2) * longint'(h + 2) * 100 / longint'(100 - gap_pct);
     longint out_cycles = (longint'(w) * longint'(h) / 4 + longint'(w) + longint'(WrCredits)) * 100
         / longint'(100 - stall_pct);
-    return in_cycles + out_cycles + 200;
+    return ((in_cycles > out_cycles) ? in_cycles : out_cycles) + 200;
   endfunction
 
   function automatic int clamp(int value, int low, int high);
@@ -463,11 +463,11 @@ module sgof_pyr_tb
     end
 
     // Watchdog at three times the expected length of the whole test
-    cycle_limit = 2 * pass_cycles(width, height);
+    cycle_limit = (flush_at >= 0) ? pass_cycles(width, height) : 0;
     for (int index = 0; index < passes; index++) begin
       cycle_limit += (index % 2 == 0) ? pass_cycles(width, height) : pass_cycles(width2, height2);
     end
-    cycle_limit = 3 * cycle_limit + 1000;
+    cycle_limit = 3 * cycle_limit + 2000;
     $display("watchdog at %0d cycles", cycle_limit);
     $display("sgof_pyr_tb: MAX_WIDTH %0d, PYR_LEVELS %0d, builds %0d, %0dx%0d, %s, seed %s", MAX_WIDTH,
              PYR_LEVELS, builds, width, height, image_name, seed_name);
@@ -486,6 +486,7 @@ module sgof_pyr_tb
     end
     other_pass_check();
 
+    $display("%0d cycles, watchdog at %0d", cycle, cycle_limit);
     $display("TB PASS");
     $finish;
   end
