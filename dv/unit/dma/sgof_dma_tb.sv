@@ -730,6 +730,24 @@ module sgof_dma_tb;
     end
   endtask
 
+  // 2-byte elements at 100 cycles of latency and 1001-element rows, rate
+  // checked on a read and a write channel
+  task automatic test_rate_2byte();
+    real rate[2];
+    set_traffic(100, 0, 0);
+    fork
+      run_read(Rd0, make_cmd(64'hE000_0000, 64'h0800, 1001, 10, Elem2));
+      run_write(Wr2, make_cmd(64'hE100_0000, 64'h0800, 1001, 10, Elem2));
+    join
+    rate[0] = real'(rd_seen[0]) / real'(rd_last[0] - rd_first[0] + 1);
+    rate[1] = real'(wr_sent[2]) / real'(wr_last[2] - wr_first[2] + 1);
+    $display("rd0: %0d elements at %0.3f per clock, wr2: %0d elements at %0.3f per clock", rd_seen[0],
+             rate[0], wr_sent[2], rate[1]);
+    if (rate[0] < RateTarget || rate[1] < RateTarget) begin
+      $fatal(1, "2-byte rates %0.3f and %0.3f, below %0.2f", rate[0], rate[1], RateTarget);
+    end
+  endtask
+
   // Later-pass mix at 100 cycles of latency, rate checked on both reads
   task automatic test_later_pass_rate();
     dma_cmd_t flow_in;
@@ -1301,6 +1319,7 @@ module sgof_dma_tb;
       "sizes_4byte":           test_sizes(Elem4);
       "sizes_8byte":           test_sizes(Elem8);
       "later_pass_rate":       test_later_pass_rate();
+      "rate_2byte":            test_rate_2byte();
       "all_channels":          test_all_channels(0);
       "all_with_fill":         test_all_channels(1);
       "first_pass_mix":        test_first_pass_mix();
