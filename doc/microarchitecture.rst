@@ -217,20 +217,63 @@ sections 3.1 and 3.2).
 The cache holds lines of 64 bytes of one I2 row: 64 texels at level 0, where
 a texel is one byte read as 256 times its value, and 32 texels of 16-bit Q8.8
 at levels 1 and up. It is direct-mapped, with the set taken from the row
-modulo 8 and the line's column index. The data RAM
-has four banks by row parity and 16-byte word parity, so the 2x2 texels of a
-pixel are read in one clock. A tag stage checks up to four lines per pixel,
-issues fills for misses in order and pushes the request into a latency FIFO
-of at least 128 entries. The data stage at the FIFO tail reads the banks once
-the fills that the request depends on have been written, and interpolates. A
-line is replaced only when no queued request refers to it, otherwise the tag
-stage stalls. All tags are invalidated at the start of every first pass.
+modulo 16 and the line's column index, so it holds 16 rows of
+``ceil(MAX_WIDTH / 64)`` lines (20 KB at MAX_WIDTH 1280). The data RAM has
+four banks by row parity and 16-byte word parity, so the 2x2 texels of a
+pixel are read in one clock. All tags are invalidated at the start of every
+first pass.
 
-Each set records the 16-bit sequence number of the last queued request that
-uses it. When a set has gone unused for 65,536 requests the number can wrap
-and make the set look busy, which costs at most one extra drain of the
-latency FIFO and never returns wrong data. At most 16 fills are outstanding,
-four of them waiting for the port.
+A pixel reads up to four lines, two rows by two line columns. The tag stage
+registers the lookup of all four and then serves each line in one of the ways
+listed below, one fill per clock. The pixel is pushed into a latency FIFO of
+128 entries in the cycle its last fill is issued.
+
+=========================================  ==================================  =======
+Line state                                 Action                              Beats
+=========================================  ==================================  =======
+hit                                        read from the cache                 0
+miss, set read by no queued request        line fill, tag replaced             1 to 4
+miss, set read by a queued request         side fill into the request's slot   1 or 2
+=========================================  ==================================  =======
+
+Each set counts the queued requests that read it from the cache. A line fill
+is issued only while that count is zero, so a line is never overwritten while
+a queued request refers to it. A conflicting miss costs a side fill instead of
+a wait for the FIFO to drain. The side fill reads only the words of the line
+that the pixel needs, the word of xa through the word of xb, into the side
+slot of the request's FIFO entry. Side slots are four banks of 128 words
+beside the cache banks, with the same row and word parity, so the 2x2 read
+stays conflict-free with any mix of cache and side words. The slot of request
+n is written only after request n-128 has retired. A line fill stops at the
+row end.
+
+The fill port carries at most ``MaxFillOut`` (32) fills, each of one to four
+beats of one row from a 16-byte aligned address, returned in order. A fill is
+counted from its issue in the tag stage to its last beat, so its destination
+is reserved before the request reaches the port, and ``rsp_ready`` is high
+while any fill is outstanding. The data stage at the FIFO head waits until the
+fills issued up to its request have been written, reads one word from each
+bank it needs and interpolates. A fill beat takes its bank for the cycle.
+
+A pixel needs at most four fills and 16 beats. At one beat per clock of fill
+bandwidth and a fill round trip under 128 cycles, which 32 outstanding fills
+then cover, the first pass takes at most 17 cycles per pixel: 16 beats and one
+retire slot. Measured at 100-cycle fill latency, the table below lists the
+first-pass cycles per pixel of the warp unit on the coarse flow that the
+bit-exact model computes for two scenes at 1280x800 (``make perf``, tests
+``warp_flow_perf_rotate_4deg`` and ``warp_flow_noise``), and on random flow
+over a band of 16 or 64 rows in a 640x48 frame at level 0 and a 320x48 frame
+at level 1 (``make test``, tests ``warp_rough_cycles``,
+``warp_level1_rough_cycles`` and ``warp_rough_wide_cycles``).
+
+==========================  =======  =======  =======
+Flow                        Level 0  Level 1  Level 2
+==========================  =======  =======  =======
+rotation 4 deg              1.049    1.078    1.068
+independent noise frames    1.035    1.077    1.068
+random, 16-row band         1.047    1.094    --
+random, 64-row band         2.925    --       --
+==========================  =======  =======  =======
 
 6 RAMs
 ======

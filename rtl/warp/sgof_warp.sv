@@ -117,13 +117,13 @@ module sgof_warp
   // ---------------------------------------------------------------------------
   // Tag stage
   // ---------------------------------------------------------------------------
-  logic                   fill_room;
-  logic                   fill_push;
-  fill_entry_t            fill_entry;
-  logic                   req_room;
-  logic                   req_push;
-  warp_req_t              req;
-  logic        [SeqW-1:0] retire_count;
+  logic         fill_room;
+  logic         fill_push;
+  fill_entry_t  fill_entry;
+  logic         req_push;
+  warp_req_t    req;
+  logic         retire;
+  warp_retire_t retire_lines;
 
   sgof_warp_tag #(
       .MAX_WIDTH(MAX_WIDTH)
@@ -139,18 +139,20 @@ module sgof_warp
       .fill_room_i   (fill_room),
       .fill_push_o   (fill_push),
       .fill_entry_o  (fill_entry),
-      .req_room_i    (req_room),
       .req_push_o    (req_push),
       .req_o         (req),
-      .retire_count_i(retire_count)
+      .retire_i      (retire),
+      .retire_lines_i(retire_lines)
   );
 
   // ---------------------------------------------------------------------------
-  // Line fills
+  // Line and side fills
   // ---------------------------------------------------------------------------
   logic                 bank_we;
   logic [ BankSelW-1:0] bank_sel;
   logic [BankAddrW-1:0] bank_addr;
+  logic                 bank_side;
+  logic [  LatPtrW-1:0] side_addr;
   logic [ AxiDataW-1:0] bank_wdata;
   logic [ FillSeqW-1:0] fills_done;
 
@@ -176,6 +178,8 @@ module sgof_warp
       .bank_we_o   (bank_we),
       .bank_sel_o  (bank_sel),
       .bank_addr_o (bank_addr),
+      .bank_side_o (bank_side),
+      .side_addr_o (side_addr),
       .bank_wdata_o(bank_wdata),
       .fills_done_o(fills_done)
   );
@@ -191,12 +195,14 @@ module sgof_warp
       .clear_i       (clear),
       .req_push_i    (req_push),
       .req_i         (req),
-      .req_room_o    (req_room),
-      .retire_count_o(retire_count),
+      .retire_o      (retire),
+      .retire_lines_o(retire_lines),
       .fills_done_i  (fills_done),
       .bank_we_i     (bank_we),
       .bank_sel_i    (bank_sel),
       .bank_addr_i   (bank_addr),
+      .bank_side_i   (bank_side),
+      .side_addr_i   (side_addr),
       .bank_wdata_i  (bank_wdata),
       .out_valid_o   (out.valid),
       .out_ready_i   (out.ready),

@@ -36,8 +36,23 @@ module sgof_warp_chk
     input logic                         fill_push,
     input fill_entry_t                  fill_entry,
     input logic                         req_push,
+    input warp_req_t                    req,
+    input logic         [     DimW-1:0] req_row           [Lines],
     input logic                         retire,
     input logic         [LatCountW-1:0] lat_count,
+    input logic                         head_valid,
+    input logic                         held_valid,
+    input logic                         pos_busy,
+    input logic                         gen_busy,
+    input logic                         fill_busy,
+    input logic                         interp_busy,
+    input logic         [ NumBanks-1:0] cache_en,
+    input logic         [ NumBanks-1:0] side_en,
+    input logic                         lat_read,
+    input logic         [          1:0] coarse_ram_en,
+    input logic                         pos_operand_en,
+    input logic         [          1:0] weight_operand_en,
+    input logic                         addr_operand_en,
     input logic                         fill_req_valid,
     input logic                         fill_req_ready,
     input logic         [    AddrW-1:0] fill_req_addr,
@@ -56,13 +71,14 @@ module sgof_warp_chk
   // ===========================================================================
   // Shadow of the cache contents
   // ===========================================================================
-  // A set holds row content_row once the last beat of its fill has been
+  // A set holds row content_row once the last beat of its line fill has been
   // written, one cycle after the beat arrives on the port.
   logic                    content_valid  [    Slots] [NumLines];
   logic        [ DimW-1:0] content_row    [    Slots] [NumLines];
   int unsigned             users          [    Slots] [NumLines];
 
   // Fills issued by the tag stage, in port order
+  logic                    fill_ring_side [RingDepth];
   logic        [SlotW-1:0] fill_ring_slot [RingDepth];
   int unsigned             fill_ring_line [RingDepth];
   logic        [ DimW-1:0] fill_ring_row  [RingDepth];
@@ -70,16 +86,17 @@ module sgof_warp_chk
   int unsigned             fill_head;
   int unsigned             fill_tail;
   int unsigned             rsp_beat;
+  int unsigned             port_fills;
   logic                    done_pending;
   logic        [SlotW-1:0] done_slot;
   int unsigned             done_line;
   logic        [ DimW-1:0] done_row;
 
   // Requests between the tag stage and the banks
-  logic        [      3:0] ring_used      [RingDepth];
-  logic        [SlotW-1:0] ring_slot      [RingDepth] [       4];
-  int unsigned             ring_line      [RingDepth] [       4];
-  logic        [ DimW-1:0] ring_row       [RingDepth] [       4];
+  logic        [Lines-1:0] ring_cached    [RingDepth];
+  logic        [SlotW-1:0] ring_slot      [RingDepth] [   Lines];
+  int unsigned             ring_line      [RingDepth] [   Lines];
+  logic        [ DimW-1:0] ring_row       [RingDepth] [   Lines];
   int unsigned             req_head;
   int unsigned             req_tail;
 
@@ -87,34 +104,21 @@ module sgof_warp_chk
   logic                    rsp_fire;
   logic                    out_fire;
   logic                    pix_fire;
+  logic                    fill_fire;
 
   assign coarse_fire = coarse_valid && coarse_ready;
   assign rsp_fire    = fill_rsp_valid && fill_rsp_ready;
   assign out_fire    = out_valid && out_ready;
   assign pix_fire    = pix_valid && pix_ready;
+  assign fill_fire   = fill_req_valid && fill_req_ready;
 
-  // Lines read by the pixel leaving the tag stage
-  logic        [DimW-1:0] pos_xb;
-  logic        [DimW-1:0] pos_yb;
-  logic        [     3:0] pos_used;
-  logic        [DimW-1:0] pos_row  [4];
-  int unsigned            pos_line [4];
+  // Sets of the pushed request
+  int unsigned push_line[Lines];
 
   always_comb begin
-    pos_xb      = pos.xa + DimW'(pos.dx);
-    pos_yb      = pos.ya + DimW'(pos.dy);
-    pos_row[0]  = pos.ya;
-    pos_row[1]  = pos.ya;
-    pos_row[2]  = pos_yb;
-    pos_row[3]  = pos_yb;
-    pos_line[0] = (int'(pos.xa) << wide) / 64;
-    pos_line[1] = (int'(pos_xb) << wide) / 64;
-    pos_line[2] = pos_line[0];
-    pos_line[3] = pos_line[1];
-    pos_used[0] = 1'b1;
-    pos_used[1] = (pos_line[1] != pos_line[0]);
-    pos_used[2] = pos.dy;
-    pos_used[3] = pos.dy && pos_used[1];
+    for (int line = 0; line < int'(Lines); line++) begin
+      push_line[line] = int'(((line % 2) == 0 ? req.xa : req.xb) >> LineShift);
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -124,24 +128,27 @@ module sgof_warp_chk
       fill_head     <= 0;
       fill_tail     <= 0;
       rsp_beat      <= 0;
+      port_fills    <= 0;
       done_pending  <= 1'b0;
       req_head      <= 0;
       req_tail      <= 0;
     end else begin
       // Fill issue and completion
       if (fill_push) begin
+        fill_ring_side[fill_tail%RingDepth]  <= fill_entry.side;
         fill_ring_slot[fill_tail%RingDepth]  <= fill_entry.row[SlotW-1:0];
-        fill_ring_line[fill_tail%RingDepth]  <= int'(fill_entry.line);
+        fill_ring_line[fill_tail%RingDepth]  <= int'(fill_entry.word) / 4;
         fill_ring_row[fill_tail%RingDepth]   <= fill_entry.row;
         fill_ring_beats[fill_tail%RingDepth] <= fill_entry.beats;
         fill_tail                            <= fill_tail + 1;
       end
-      done_pending <= rsp_fire && fill_rsp_last;
+      port_fills   <= port_fills + int'(fill_fire) - int'(rsp_fire && fill_rsp_last);
+      done_pending <= rsp_fire && fill_rsp_last && !fill_ring_side[fill_head%RingDepth];
       if (rsp_fire) begin
         done_slot <= fill_ring_slot[fill_head%RingDepth];
         done_line <= fill_ring_line[fill_head%RingDepth];
         done_row  <= fill_ring_row[fill_head%RingDepth];
-        if (rsp_beat == 0) begin
+        if (rsp_beat == 0 && !fill_ring_side[fill_head%RingDepth]) begin
           content_valid[fill_ring_slot[fill_head%RingDepth]][fill_ring_line[fill_head%RingDepth]] <= 1'b0;
         end
         if (fill_rsp_last) begin
@@ -156,14 +163,14 @@ module sgof_warp_chk
         content_row[done_slot][done_line]   <= done_row;
       end
 
-      // Requests queued and retired
+      // Queued references of the cached lines
       for (int slot = 0; slot < int'(Slots); slot++) begin
         for (int line = 0; line < int'(NumLines); line++) begin
           int unsigned count;
           count = users[slot][line];
           if (retire) begin
-            for (int tap = 0; tap < 4; tap++) begin
-              if (ring_used[req_head % RingDepth][tap]
+            for (int tap = 0; tap < int'(Lines); tap++) begin
+              if (ring_cached[req_head % RingDepth][tap]
                   && (int'(ring_slot[req_head % RingDepth][tap]) == slot)
                   && (ring_line[req_head % RingDepth][tap] == line)) begin
                 count = count - 1;
@@ -171,8 +178,8 @@ module sgof_warp_chk
             end
           end
           if (req_push) begin
-            for (int tap = 0; tap < 4; tap++) begin
-              if (pos_used[tap] && (int'(pos_row[tap][SlotW-1:0]) == slot) && (pos_line[tap] == line)) begin
+            for (int tap = 0; tap < int'(Lines); tap++) begin
+              if (req.cached[tap] && (int'(req_row[tap][SlotW-1:0]) == slot) && (push_line[tap] == line)) begin
                 count = count + 1;
               end
             end
@@ -181,11 +188,11 @@ module sgof_warp_chk
         end
       end
       if (req_push) begin
-        ring_used[req_tail%RingDepth] <= pos_used;
-        for (int tap = 0; tap < 4; tap++) begin
-          ring_slot[req_tail%RingDepth][tap] <= pos_row[tap][SlotW-1:0];
-          ring_line[req_tail%RingDepth][tap] <= pos_line[tap];
-          ring_row[req_tail%RingDepth][tap]  <= pos_row[tap];
+        ring_cached[req_tail%RingDepth] <= req.cached;
+        for (int tap = 0; tap < int'(Lines); tap++) begin
+          ring_slot[req_tail%RingDepth][tap] <= req_row[tap][SlotW-1:0];
+          ring_line[req_tail%RingDepth][tap] <= push_line[tap];
+          ring_row[req_tail%RingDepth][tap]  <= req_row[tap];
         end
         req_tail <= req_tail + 1;
       end
@@ -195,13 +202,13 @@ module sgof_warp_chk
     end
   end
 
-  // Every line the head request reads holds the row it needs
+  // Every cached line the head request reads holds the row it needs
   logic retire_lines_held;
 
   always_comb begin
     retire_lines_held = (req_head != req_tail);
-    for (int tap = 0; tap < 4; tap++) begin
-      if (ring_used[req_head%RingDepth][tap]) begin
+    for (int tap = 0; tap < int'(Lines); tap++) begin
+      if (ring_cached[req_head%RingDepth][tap]) begin
         if (!content_valid[ring_slot[req_head % RingDepth][tap]][ring_line[req_head % RingDepth][tap]]
             || (content_row[ring_slot[req_head % RingDepth][tap]][ring_line[req_head % RingDepth][tap]]
                 != ring_row[req_head % RingDepth][tap])) begin
@@ -214,6 +221,8 @@ module sgof_warp_chk
   // ===========================================================================
   // Fill port geometry
   // ===========================================================================
+  // A line fill starts a line and stops at its end or at the row end. A side
+  // fill reads one or two words inside the row.
   logic        fill_req_inside;
   logic        fill_rsp_last_expected;
   int unsigned fill_offset;
@@ -229,9 +238,10 @@ module sgof_warp_chk
     row_bytes = (int'(width_last) + 1) << wide;
     fill_bytes = (row_bytes - fill_col < 64) ? row_bytes - fill_col : 64;
     fill_req_inside = (fill_req_addr[3:0] == 4'd0) && (fill_req_addr >= i2_base)
-                   && (fill_row <= int'(height_last)) && (fill_col % 64 == 0)
-                   && (fill_col < row_bytes)
-                   && (int'(fill_req_beats) == (fill_bytes + 15) / 16);
+                   && (fill_row <= int'(height_last)) && (fill_col < row_bytes)
+                   && (fill_req_beats != 3'd0)
+                   && ((fill_col % 64 == 0 && int'(fill_req_beats) == (fill_bytes + 15) / 16)
+                       || (int'(fill_req_beats) <= 2 && fill_col + 16 * int'(fill_req_beats) < row_bytes + 16));
     fill_rsp_last_expected = (rsp_beat + 1 == int'(fill_ring_beats[fill_head%RingDepth]));
   end
 
@@ -278,8 +288,8 @@ module sgof_warp_chk
   a_lat_no_overflow :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> lat_count < LatCountW'(LatDepth));
 
-  a_push_takes_pixel :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> pos_valid && pos_ready);
+  a_push_holds_pixel :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_push |-> held_valid);
 
   a_lat_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lat_count <= LatCountW'(LatDepth));
@@ -290,7 +300,23 @@ module sgof_warp_chk
 
   a_replace_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_push |-> users[fill_entry.row[SlotW-1:0]][int'(fill_entry.line)] == 0);
+      fill_push && !fill_entry.side |-> users[fill_entry.row[SlotW-1:0]][int'(fill_entry.word) / 4] == 0);
+
+  // The side slot of request n is free once request n - LatDepth has retired
+  a_side_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_push && fill_entry.side |-> req_tail - req_head < LatDepth);
+
+  a_side_slot_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_push && fill_entry.side |-> int'(fill_entry.side_slot) == req_tail % LatDepth);
+
+  // Fill contract with the DMA
+  a_fill_outstanding_max :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_fills <= MaxFillOut);
+
+  a_fill_rsp_ready_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) port_fills != 0 |-> fill_rsp_ready);
 
   a_fill_req_inside_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -338,55 +364,116 @@ module sgof_warp_chk
                                      && coarse_row == int'(coarse_height_last)));
 
   // Idle outside first passes
-  a_idle_enables :
+  a_idle_ports :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !active |-> !coarse_ready && !fill_req_valid && !out_valid && !req_push);
 
   a_no_coarse_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !has_coarse |-> !coarse_ready);
 
+  // ===========================================================================
+  // Idle enables
+  // ===========================================================================
+  // With no pixel, request or fill in the unit, and between jobs, every RAM
+  // enable and multiplier operand-register enable is low.
+  logic unit_idle;
+
+  assign unit_idle = !active || (!gen_busy && !pos_busy && !held_valid && lat_count == '0 && !head_valid
+                                 && !interp_busy && !fill_busy && !coarse_fire);
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_idle
+    a_idle_cache_bank_en :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !cache_en[bank]);
+
+    a_idle_side_bank_en :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !side_en[bank]);
+  end
+
+  a_idle_latency_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !req_push);
+
+  a_idle_latency_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !lat_read);
+
+  a_idle_coarse_ram_en :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> coarse_ram_en == '0);
+
+  a_idle_position_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !pos_operand_en);
+
+  a_idle_weight_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> weight_operand_en == '0);
+
+  a_idle_address_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) unit_idle |-> !addr_operand_en);
+
 endmodule
 
 bind sgof_warp sgof_warp_chk #(
     .MAX_WIDTH(MAX_WIDTH)
 ) u_sgof_warp_chk (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .pass_start        (pass.start),
-    .pass_flush        (pass.flush),
-    .pass_cfg          (pass.cfg),
-    .active            (active),
-    .has_coarse        (has_coarse),
-    .wide              (wide),
-    .width_last        (width_last),
-    .height_last       (height_last),
-    .coarse_width_last (coarse_width_last),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .pass_start(pass.start),
+    .pass_flush(pass.flush),
+    .pass_cfg(pass.cfg),
+    .active(active),
+    .has_coarse(has_coarse),
+    .wide(wide),
+    .width_last(width_last),
+    .height_last(height_last),
+    .coarse_width_last(coarse_width_last),
     .coarse_height_last(coarse_height_last),
-    .i2_base           (i2_base),
-    .i2_stride         (i2_stride),
-    .coarse_valid      (coarse.valid),
-    .coarse_ready      (coarse.ready),
-    .coarse_eol        (coarse.eol),
-    .coarse_eof        (coarse.eof),
-    .pix_valid         (pix_valid),
-    .pix_ready         (pix_ready),
-    .pix               (pix),
-    .pos_valid         (pos_valid),
-    .pos_ready         (pos_ready),
-    .pos               (pos),
-    .fill_push         (fill_push),
-    .fill_entry        (fill_entry),
-    .req_push          (req_push),
-    .retire            (u_data.retire),
-    .lat_count         (u_data.lat_count),
-    .fill_req_valid    (fill.req_valid),
-    .fill_req_ready    (fill.req_ready),
-    .fill_req_addr     (fill.req_addr),
-    .fill_req_beats    (fill.req_beats),
-    .fill_rsp_valid    (fill.rsp_valid),
-    .fill_rsp_ready    (fill.rsp_ready),
-    .fill_rsp_last     (fill.rsp_last),
-    .out_valid         (out.valid),
-    .out_ready         (out.ready),
-    .out_sample        (out.sample)
+    .i2_base(i2_base),
+    .i2_stride(i2_stride),
+    .coarse_valid(coarse.valid),
+    .coarse_ready(coarse.ready),
+    .coarse_eol(coarse.eol),
+    .coarse_eof(coarse.eof),
+    .pix_valid(pix_valid),
+    .pix_ready(pix_ready),
+    .pix(pix),
+    .pos_valid(pos_valid),
+    .pos_ready(pos_ready),
+    .pos(pos),
+    .fill_push(fill_push),
+    .fill_entry(fill_entry),
+    .req_push(req_push),
+    .req(req),
+    .req_row(u_tag.held_row),
+    .retire(u_data.retire),
+    .lat_count(u_data.lat_count),
+    .head_valid(u_data.head_valid),
+    .held_valid(u_tag.held_valid),
+    .pos_busy(u_pos.stage1_valid || u_pos.stage2_valid || pos_valid),
+    .gen_busy(pix_valid || (active && !u_up.gen_done)),
+    .fill_busy         (u_fill.queue_valid || u_fill.addr1_valid || u_fill.addr2_valid || u_fill.addr3_valid
+                        || fill.req_valid || u_fill.track_valid || u_fill.bank_we_o),
+    .interp_busy(u_data.stage_valid != '0),
+    .cache_en({
+      u_data.g_bank[3].cache_en,
+      u_data.g_bank[2].cache_en,
+      u_data.g_bank[1].cache_en,
+      u_data.g_bank[0].cache_en
+    }),
+    .side_en({
+      u_data.g_bank[3].side_en, u_data.g_bank[2].side_en, u_data.g_bank[1].side_en, u_data.g_bank[0].side_en
+    }),
+    .lat_read(u_data.lat_read),
+    .coarse_ram_en({
+      u_up.g_row[1].ram_we || u_up.g_row[1].ram_re, u_up.g_row[0].ram_we || u_up.g_row[0].ram_re
+    }),
+    .pos_operand_en(u_pos.stage1_advance && pix_valid),
+    .weight_operand_en({u_data.stage_valid[1], u_data.stage_valid[0]}),
+    .addr_operand_en(u_fill.queue_pop),
+    .fill_req_valid(fill.req_valid),
+    .fill_req_ready(fill.req_ready),
+    .fill_req_addr(fill.req_addr),
+    .fill_req_beats(fill.req_beats),
+    .fill_rsp_valid(fill.rsp_valid),
+    .fill_rsp_ready(fill.rsp_ready),
+    .fill_rsp_last(fill.rsp_last),
+    .out_valid(out.valid),
+    .out_ready(out.ready),
+    .out_sample(out.sample)
 );

@@ -16,12 +16,14 @@ module sgof_warp_data
     input  logic                         clear_i,
     input  logic                         req_push_i,
     input  warp_req_t                    req_i,
-    output logic                         req_room_o,
-    output logic         [     SeqW-1:0] retire_count_o,
+    output logic                         retire_o,
+    output warp_retire_t                 retire_lines_o,
     input  logic         [ FillSeqW-1:0] fills_done_i,
     input  logic                         bank_we_i,
     input  logic         [ BankSelW-1:0] bank_sel_i,
     input  logic         [BankAddrW-1:0] bank_addr_i,
+    input  logic                         bank_side_i,
+    input  logic         [  LatPtrW-1:0] side_addr_i,
     input  logic         [ AxiDataW-1:0] bank_wdata_i,
     output logic                         out_valid_o,
     input  logic                         out_ready_i,
@@ -29,7 +31,6 @@ module sgof_warp_data
 );
 
   localparam int unsigned BankDepth = 1 << BankAddrW;
-  localparam int unsigned LatPtrW = $clog2(LatDepth);
   localparam int unsigned LatCountW = $clog2(LatDepth + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned PipeDepth = 5;
@@ -49,21 +50,18 @@ module sgof_warp_data
   warp_req_t                 head;
   logic                      retire;
 
-  assign req_room_o = (lat_count != LatCountW'(LatDepth));
-  assign lat_read   = (lat_count != '0) && (!head_valid || retire);
+  assign lat_read = (lat_count != '0) && (!head_valid || retire);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      lat_wr_ptr     <= '0;
-      lat_rd_ptr     <= '0;
-      lat_count      <= '0;
-      head_valid     <= 1'b0;
-      retire_count_o <= '0;
+      lat_wr_ptr <= '0;
+      lat_rd_ptr <= '0;
+      lat_count  <= '0;
+      head_valid <= 1'b0;
     end else begin
-      lat_wr_ptr     <= lat_wr_ptr + LatPtrW'(req_push_i);
-      lat_rd_ptr     <= lat_rd_ptr + LatPtrW'(lat_read);
-      lat_count      <= lat_count + LatCountW'(req_push_i) - LatCountW'(lat_read);
-      retire_count_o <= retire_count_o + SeqW'(retire);
+      lat_wr_ptr <= lat_wr_ptr + LatPtrW'(req_push_i);
+      lat_rd_ptr <= lat_rd_ptr + LatPtrW'(lat_read);
+      lat_count  <= lat_count + LatCountW'(req_push_i) - LatCountW'(lat_read);
       if (lat_read) begin
         head_valid <= 1'b1;
       end else if (retire) begin
@@ -89,12 +87,18 @@ module sgof_warp_data
   // Bank reads for the head request
   // ---------------------------------------------------------------------------
   // Bank {row parity, word parity}. The two rows of a pixel differ in parity
-  // and so do the two 16-byte words, so each bank serves one texel word.
+  // and so do the two 16-byte words, so each bank serves one texel word, from
+  // the cache or from the request's side slot.
   logic [  LineIdxW+1:0] word_a;
   logic [  LineIdxW+1:0] word_b;
   logic [  NumBanks-1:0] bank_read;
+  logic [  NumBanks-1:0] bank_side;
+  logic [  NumBanks-1:0] bank_busy;
   logic [ BankAddrW-1:0] bank_raddr    [NumBanks];
+  logic [  AxiDataW-1:0] cache_rdata   [NumBanks];
+  logic [  AxiDataW-1:0] side_rdata    [NumBanks];
   logic [  AxiDataW-1:0] bank_rdata    [NumBanks];
+  logic [  NumBanks-1:0] s1_side;
   logic                  fills_ready;
   logic                  bank_conflict;
   logic                  out_space;
@@ -110,38 +114,76 @@ module sgof_warp_data
     localparam logic WordParity = 1'(bank);
 
     logic              row_a;
+    logic              word_is_a;
     logic [ SlotW-2:0] slot_pair;
     logic [LineIdxW:0] word_place;
-    logic              write;
+    logic [       1:0] line;
+    logic              cache_write;
+    logic              side_write;
+    logic              cache_en;
+    logic              side_en;
 
+    // Line index of the word: row b adds 2, the column of xb adds 1 when the
+    // two columns lie in different lines.
     assign row_a = (head.ya_slot[0] == RowParity);
+    assign word_is_a = (word_a[0] == WordParity);
     assign slot_pair = row_a ? head.ya_slot[SlotW-1:1] : head.yb_slot[SlotW-1:1];
-    assign word_place = (word_a[0] == WordParity) ? word_a[1+:LineIdxW+1] : word_b[1+:LineIdxW+1];
+    assign word_place = word_is_a ? word_a[1+:LineIdxW+1] : word_b[1+:LineIdxW+1];
+    assign line = {!row_a, !word_is_a && (head.xa[ByteW-1:LineShift] != head.xb[ByteW-1:LineShift])};
 
     assign bank_read[bank]  = (row_a || (head.yb_slot[0] == RowParity))
-                           && ((word_a[0] == WordParity) || (word_b[0] == WordParity));
+                           && (word_is_a || (word_b[0] == WordParity));
+    assign bank_side[bank] = head.side[line];
     assign bank_raddr[bank] = {slot_pair, word_place};
-    assign write = bank_we_i && (bank_sel_i == BankSelW'(bank));
+
+    assign cache_write = bank_we_i && !bank_side_i && (bank_sel_i == BankSelW'(bank));
+    assign side_write = bank_we_i && bank_side_i && (bank_sel_i == BankSelW'(bank));
+    assign cache_en = cache_write || (retire && bank_read[bank] && !bank_side[bank]);
+    assign side_en = side_write || (retire && bank_read[bank] && bank_side[bank]);
+
+    // A fill write owns its RAM for the cycle.
+    assign bank_busy[bank] = bank_read[bank] && (bank_side[bank] ? side_write : cache_write);
 
     sgof_ram_sp #(
         .Depth(BankDepth),
         .Width(AxiDataW)
     ) u_bank (
         .clk_i  (clk_i),
-        .en_i   (write || (retire && bank_read[bank])),
-        .we_i   (write),
-        .addr_i (write ? bank_addr_i : bank_raddr[bank]),
+        .en_i   (cache_en),
+        .we_i   (cache_write),
+        .addr_i (cache_write ? bank_addr_i : bank_raddr[bank]),
         .wdata_i(bank_wdata_i),
-        .rdata_o(bank_rdata[bank])
+        .rdata_o(cache_rdata[bank])
     );
+
+    sgof_ram_sp #(
+        .Depth(LatDepth),
+        .Width(AxiDataW)
+    ) u_side (
+        .clk_i  (clk_i),
+        .en_i   (side_en),
+        .we_i   (side_write),
+        .addr_i (side_write ? side_addr_i : head.side_slot),
+        .wdata_i(bank_wdata_i),
+        .rdata_o(side_rdata[bank])
+    );
+
+    assign bank_rdata[bank] = s1_side[bank] ? side_rdata[bank] : cache_rdata[bank];
   end
 
-  // A fill write owns its bank for the cycle.
-  assign fill_lag      = fills_done_i - head.need;
-  assign fills_ready   = !fill_lag[FillSeqW-1];
-  assign bank_conflict = bank_we_i && bank_read[bank_sel_i];
-  assign out_space     = ({1'b0, out_count} + (OutCountW + 1)'(pipe_count)) < (OutCountW + 1)'(OutDepth);
-  assign retire        = head_valid && fills_ready && !bank_conflict && out_space;
+  assign fill_lag = fills_done_i - head.need;
+  assign fills_ready = !fill_lag[FillSeqW-1];
+  assign bank_conflict = |bank_busy;
+  assign out_space = ({1'b0, out_count} + (OutCountW + 1)'(pipe_count)) < (OutCountW + 1)'(OutDepth);
+  assign retire = head_valid && fills_ready && !bank_conflict && out_space;
+
+  // Lines whose queued reference ends
+  assign retire_o = retire;
+  assign retire_lines_o.cached = head.cached;
+  assign retire_lines_o.col_b = LineColW'(head.xb >> LineShift);
+  assign retire_lines_o.col_a = LineColW'(head.xa >> LineShift);
+  assign retire_lines_o.yb_slot = head.yb_slot;
+  assign retire_lines_o.ya_slot = head.ya_slot;
 
   // ---------------------------------------------------------------------------
   // Interpolation pipeline
@@ -170,6 +212,7 @@ module sgof_warp_data
 
   always_ff @(posedge clk_i) begin
     if (retire) begin
+      s1_side  <= bank_read & bank_side;
       s1_row_a <= head.ya_slot[0];
       s1_row_b <= head.yb_slot[0];
       s1_wide  <= head.wide;
@@ -191,12 +234,12 @@ module sgof_warp_data
   endfunction
 
   // Stage 2: texels and complementary fractions
-  sample_t                s2_texel[4];
-  logic       [ FracW:0] s2_fx;
-  logic       [ FracW:0] s2_fy;
-  logic       [ FracW:0] s2_gx;
-  logic       [ FracW:0] s2_gy;
-  flow_word_t            s2_w;
+  sample_t              s2_texel[4];
+  logic       [FracW:0] s2_fx;
+  logic       [FracW:0] s2_fy;
+  logic       [FracW:0] s2_gx;
+  logic       [FracW:0] s2_gy;
+  flow_word_t           s2_w;
 
   always_ff @(posedge clk_i) begin
     if (stage_valid[0]) begin

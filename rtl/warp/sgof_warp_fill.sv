@@ -30,6 +30,8 @@ module sgof_warp_fill
     output logic                        bank_we_o,
     output logic        [ BankSelW-1:0] bank_sel_o,
     output logic        [BankAddrW-1:0] bank_addr_o,
+    output logic                        bank_side_o,
+    output logic        [  LatPtrW-1:0] side_addr_o,
     output logic        [ AxiDataW-1:0] bank_wdata_o,
     output logic        [ FillSeqW-1:0] fills_done_o
 );
@@ -38,29 +40,45 @@ module sgof_warp_fill
   localparam int unsigned LowProductW = DimW + HalfW;
 
   typedef struct packed {
+    logic                side;
+    logic [LatPtrW-1:0]  side_slot;
+    logic                word_parity;
     logic [LineColW-1:0] line;
     logic [SlotW-1:0]    slot;
   } track_t;
 
+  typedef struct packed {
+    logic [2:0]          beats;
+    logic [WordColW-1:0] word;
+    logic [DimW-1:0]     row;
+  } place_t;
+
   // ---------------------------------------------------------------------------
   // Request and tracking queues
   // ---------------------------------------------------------------------------
-  logic        queue_room;
-  logic        queue_valid;
-  logic        queue_pop;
-  fill_entry_t queue_head;
-  logic        track_room;
-  logic        track_valid;
-  logic        track_pop;
-  track_t      track_in;
-  track_t      track_head;
+  logic   queue_room;
+  logic   queue_valid;
+  logic   queue_pop;
+  place_t queue_in;
+  place_t queue_head;
+  logic   track_room;
+  logic   track_valid;
+  logic   track_pop;
+  track_t track_in;
+  track_t track_head;
 
-  assign room_o        = queue_room && track_room;
-  assign track_in.line = entry_i.line;
-  assign track_in.slot = entry_i.row[SlotW-1:0];
+  assign room_o               = queue_room && track_room;
+  assign queue_in.beats       = entry_i.beats;
+  assign queue_in.word        = entry_i.word;
+  assign queue_in.row         = entry_i.row;
+  assign track_in.side        = entry_i.side;
+  assign track_in.side_slot   = entry_i.side_slot;
+  assign track_in.word_parity = entry_i.word[0];
+  assign track_in.line        = LineColW'(entry_i.word >> 2);
+  assign track_in.slot        = entry_i.row[SlotW-1:0];
 
   sgof_fifo #(
-      .Width($bits(fill_entry_t)),
+      .Width($bits(place_t)),
       .Depth(FillDepth)
   ) u_queue (
       .clk_i      (clk_i),
@@ -68,7 +86,7 @@ module sgof_warp_fill
       .clear_i    (clear_i),
       .in_valid_i (push_i),
       .in_ready_o (queue_room),
-      .in_data_i  (entry_i),
+      .in_data_i  (queue_in),
       .out_valid_o(queue_valid),
       .out_ready_i(queue_pop),
       .out_data_o (queue_head),
@@ -92,25 +110,27 @@ module sgof_warp_fill
   );
 
   // ---------------------------------------------------------------------------
-  // Address pipeline: base + row * stride + 64 line
+  // Address pipeline: base + row * stride + 16 word
   // ---------------------------------------------------------------------------
   // The 12 x 32 product is split into two 12 x 16 halves in one stage and
   // summed over the next two.
-  logic                          addr1_valid;
-  logic                          addr2_valid;
-  logic                          addr3_valid;
-  logic                          addr1_advance;
-  logic                          addr2_advance;
-  logic                          addr3_advance;
-  logic                          out_advance;
-  fill_entry_t                   addr1_entry;
-  logic        [LowProductW-1:0] addr2_low;
-  logic        [      HalfW-1:0] addr2_high;
-  logic        [      AddrW-1:0] addr2_offset;
-  logic        [            2:0] addr2_beats;
-  logic        [      AddrW-1:0] addr3_row;
-  logic        [      AddrW-1:0] addr3_line;
-  logic        [            2:0] addr3_beats;
+  logic                   addr1_valid;
+  logic                   addr2_valid;
+  logic                   addr3_valid;
+  logic                   addr1_advance;
+  logic                   addr2_advance;
+  logic                   addr3_advance;
+  logic                   out_advance;
+  logic [       DimW-1:0] addr1_row;
+  logic [   WordColW-1:0] addr1_word;
+  logic [            2:0] addr1_beats;
+  logic [LowProductW-1:0] addr2_low;
+  logic [      HalfW-1:0] addr2_high;
+  logic [      AddrW-1:0] addr2_offset;
+  logic [            2:0] addr2_beats;
+  logic [      AddrW-1:0] addr3_row;
+  logic [      AddrW-1:0] addr3_line;
+  logic [            2:0] addr3_beats;
 
   assign out_advance   = !req_valid_o || req_ready_i;
   assign addr3_advance = !addr3_valid || out_advance;
@@ -142,13 +162,15 @@ module sgof_warp_fill
 
   always_ff @(posedge clk_i) begin
     if (queue_pop) begin
-      addr1_entry <= queue_head;
+      addr1_row   <= queue_head.row;
+      addr1_word  <= queue_head.word;
+      addr1_beats <= queue_head.beats;
     end
     if (addr2_advance && addr1_valid) begin
-      addr2_low    <= addr1_entry.row * i2_stride_i[HalfW-1:0];
-      addr2_high   <= HalfW'(addr1_entry.row * i2_stride_i[AddrW-1:HalfW]);
-      addr2_offset <= AddrW'(addr1_entry.line) << LineShift;
-      addr2_beats  <= addr1_entry.beats;
+      addr2_low    <= addr1_row * i2_stride_i[HalfW-1:0];
+      addr2_high   <= HalfW'(addr1_row * i2_stride_i[AddrW-1:HalfW]);
+      addr2_offset <= AddrW'(addr1_word) << WordShift;
+      addr2_beats  <= addr1_beats;
     end
     if (addr3_advance && addr2_valid) begin
       addr3_row   <= AddrW'(addr2_low) + {addr2_high, HalfW'(0)};
@@ -164,8 +186,9 @@ module sgof_warp_fill
   // ---------------------------------------------------------------------------
   // Response beats into the banks
   // ---------------------------------------------------------------------------
-  // Beat b of a line is word 4 line + b, so its parity picks the bank and
-  // b / 2 the half of the line within that bank.
+  // Beat b of a line fill is word 4 line + b, so its parity picks the bank
+  // and b / 2 the half of the line within that bank. A side fill writes its
+  // request's slot in the side bank of the row and word parity.
   logic       rsp_fire;
   logic [1:0] rsp_beat;
   logic       bank_last;
@@ -192,8 +215,10 @@ module sgof_warp_fill
 
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
-      bank_sel_o   <= {track_head.slot[0], rsp_beat[0]};
+      bank_sel_o   <= {track_head.slot[0], track_head.word_parity ^ rsp_beat[0]};
       bank_addr_o  <= {track_head.slot[SlotW-1:1], LineIdxW'(track_head.line), rsp_beat[1]};
+      bank_side_o  <= track_head.side;
+      side_addr_o  <= track_head.side_slot;
       bank_wdata_o <= rsp_data_i;
     end
   end

@@ -90,8 +90,6 @@ module sgof_warp_pos
   // ---------------------------------------------------------------------------
   // Texel indices and clamps
   // ---------------------------------------------------------------------------
-  // Both indices clamp to the same edge texel outside [0, W-2], so only xa and
-  // a step flag are kept.
   logic signed [IndexW-1:0] index_x;
   logic signed [IndexW-1:0] index_y;
   warp_pos_t                pos;
@@ -99,32 +97,24 @@ module sgof_warp_pos
   assign index_x = IndexW'(stage2_px >>> FlowFrac);
   assign index_y = IndexW'(stage2_py >>> FlowFrac);
 
+  function automatic logic [DimW-1:0] clamp_index(input logic signed [IndexW-1:0] index,
+                                                  input logic [DimW-1:0] last);
+    if (index < 0) begin
+      return '0;
+    end else if (index > $signed({2'b00, last})) begin
+      return last;
+    end
+    return DimW'(index);
+  endfunction
+
   always_comb begin
     pos.w  = stage2_w;
     pos.fx = stage2_px[FracW-1:0];
     pos.fy = stage2_py[FracW-1:0];
-
-    if (index_x < 0) begin
-      pos.xa = '0;
-      pos.dx = 1'b0;
-    end else if (index_x >= $signed({2'b00, width_last_i})) begin
-      pos.xa = width_last_i;
-      pos.dx = 1'b0;
-    end else begin
-      pos.xa = DimW'(index_x);
-      pos.dx = 1'b1;
-    end
-
-    if (index_y < 0) begin
-      pos.ya = '0;
-      pos.dy = 1'b0;
-    end else if (index_y >= $signed({2'b00, height_last_i})) begin
-      pos.ya = height_last_i;
-      pos.dy = 1'b0;
-    end else begin
-      pos.ya = DimW'(index_y);
-      pos.dy = 1'b1;
-    end
+    pos.xa = clamp_index(index_x, width_last_i);
+    pos.xb = clamp_index(index_x + IndexW'(1), width_last_i);
+    pos.ya = clamp_index(index_y, height_last_i);
+    pos.yb = clamp_index(index_y + IndexW'(1), height_last_i);
   end
 
   sgof_fifo #(

@@ -1,5 +1,5 @@
 // =============================================================================
-// sgof_warp_tag.sv : read cache tags, miss issue and request push
+// sgof_warp_tag.sv : read cache tags, fill issue and request push
 // =============================================================================
 
 module sgof_warp_tag
@@ -8,178 +8,330 @@ module sgof_warp_tag
 #(
     parameter int unsigned MAX_WIDTH = DefaultMaxWidth
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   clear_i,
-    input  logic        [DimW-1:0] width_last_i,
-    input  logic                   wide_i,
-    input  logic                   in_valid_i,
-    output logic                   in_ready_o,
-    input  warp_pos_t              in_pos_i,
-    input  logic                   fill_room_i,
-    output logic                   fill_push_o,
-    output fill_entry_t            fill_entry_o,
-    input  logic                   req_room_i,
-    output logic                   req_push_o,
-    output warp_req_t              req_o,
-    input  logic        [SeqW-1:0] retire_count_i
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    clear_i,
+    input  logic         [DimW-1:0] width_last_i,
+    input  logic                    wide_i,
+    input  logic                    in_valid_i,
+    output logic                    in_ready_o,
+    input  warp_pos_t               in_pos_i,
+    input  logic                    fill_room_i,
+    output logic                    fill_push_o,
+    output fill_entry_t             fill_entry_o,
+    output logic                    req_push_o,
+    output warp_req_t               req_o,
+    input  logic                    retire_i,
+    input  warp_retire_t            retire_lines_i
 );
 
   localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
-  localparam int unsigned Lines = 4;  // two rows x two line columns
   localparam int unsigned LineIdxW = (NumLines > 1) ? $clog2(NumLines) : 1;
 
-  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [SlotW-1:0]    slot;
+    logic [LineIdxW-1:0] col;
+  } set_t;
+
+  // ===========================================================================
   // Tag store
-  // ---------------------------------------------------------------------------
-  // last_use holds the sequence number of the newest request that reads the
-  // set. The set is busy while that number lies between the retire and issue
-  // counts. A number left stale for 2^16 requests can look busy for one drain
-  // of the latency FIFO, which costs time but never data.
-  logic                tag_valid   [Slots][NumLines];
-  logic [    DimW-1:0] tag_row     [Slots][NumLines];
-  logic [    SeqW-1:0] last_use    [Slots][NumLines];
+  // ===========================================================================
+  // ref_count holds the number of queued requests that read a set from the
+  // cache. A set is refilled only while its count is zero.
+  logic                tag_valid   [Slots] [NumLines];
+  logic [ RowTagW-1:0] tag_row     [Slots] [NumLines];
+  logic [    RefW-1:0] ref_count   [Slots] [NumLines];
 
-  logic [    SeqW-1:0] issue_count;
-  logic [FillSeqW-1:0] fill_count;
-  logic [    SeqW-1:0] in_flight;
+  // ===========================================================================
+  // Lookup of the next pixel
+  // ===========================================================================
+  logic [   ByteW-1:0] look_byte_a;
+  logic [   ByteW-1:0] look_byte_b;
+  logic [LineColW-1:0] look_col_a;
+  logic [LineColW-1:0] look_col_b;
+  logic [    DimW-1:0] look_row    [Lines];
+  set_t                look_set    [Lines];
+  logic [   Lines-1:0] look_used;
+  logic [   Lines-1:0] look_hit;
+  logic [   Lines-1:0] look_busy;
 
-  assign in_flight = issue_count - retire_count_i;
-
-  // ---------------------------------------------------------------------------
-  // Lines of the pixel
-  // ---------------------------------------------------------------------------
-  logic [    DimW-1:0] xb;
-  logic [    DimW-1:0] yb;
-  logic [   ByteW-1:0] byte_a;
-  logic [   ByteW-1:0] byte_b;
-  logic [   ByteW-1:0] byte_last;
-  logic [LineColW-1:0] line_a;
-  logic [LineColW-1:0] line_b;
-  logic                two_cols;
-
-  logic [    DimW-1:0] line_row  [Lines];
-  logic [LineColW-1:0] line_col  [Lines];
-  logic [LineIdxW-1:0] line_idx  [Lines];
-  logic [   SlotW-1:0] line_slot [Lines];
-  logic [   Lines-1:0] line_used;
-  logic [   Lines-1:0] line_miss;
-  logic [   Lines-1:0] line_busy;
-
-  assign xb          = in_pos_i.xa + DimW'(in_pos_i.dx);
-  assign yb          = in_pos_i.ya + DimW'(in_pos_i.dy);
-  assign byte_a      = wide_i ? {in_pos_i.xa, 1'b0} : {1'b0, in_pos_i.xa};
-  assign byte_b      = wide_i ? {xb, 1'b0} : {1'b0, xb};
-  assign byte_last   = wide_i ? {width_last_i, 1'b1} : {1'b0, width_last_i};
-  assign line_a      = LineColW'(byte_a >> LineShift);
-  assign line_b      = LineColW'(byte_b >> LineShift);
-  assign two_cols    = (line_a != line_b);
-
-  assign line_row[0] = in_pos_i.ya;
-  assign line_row[1] = in_pos_i.ya;
-  assign line_row[2] = yb;
-  assign line_row[3] = yb;
-  assign line_col[0] = line_a;
-  assign line_col[1] = line_b;
-  assign line_col[2] = line_a;
-  assign line_col[3] = line_b;
-  assign line_used   = {in_pos_i.dy && two_cols, in_pos_i.dy, two_cols, 1'b1};
+  assign look_byte_a = wide_i ? {in_pos_i.xa, 1'b0} : {1'b0, in_pos_i.xa};
+  assign look_byte_b = wide_i ? {in_pos_i.xb, 1'b0} : {1'b0, in_pos_i.xb};
+  assign look_col_a = LineColW'(look_byte_a >> LineShift);
+  assign look_col_b = LineColW'(look_byte_b >> LineShift);
+  assign look_used = {
+    (in_pos_i.ya != in_pos_i.yb) && (look_col_a != look_col_b),
+    in_pos_i.ya != in_pos_i.yb,
+    look_col_a != look_col_b,
+    1'b1
+  };
 
   for (genvar line = 0; line < Lines; line++) begin : g_lookup
-    logic            set_valid;
-    logic [DimW-1:0] set_row;
-    logic [SeqW-1:0] set_use;
-
-    assign line_slot[line] = line_row[line][SlotW-1:0];
-    assign line_idx[line]  = LineIdxW'(line_col[line]);
-    assign set_valid       = tag_valid[line_slot[line]][line_idx[line]];
-    assign set_row         = tag_row[line_slot[line]][line_idx[line]];
-    assign set_use         = last_use[line_slot[line]][line_idx[line]];
-    assign line_miss[line] = line_used[line] && !(set_valid && (set_row == line_row[line]));
-    assign line_busy[line] = set_valid && ((set_use - retire_count_i) < in_flight);
+    assign look_row[line] = (line < 2) ? in_pos_i.ya : in_pos_i.yb;
+    assign look_set[line].slot = look_row[line][SlotW-1:0];
+    assign look_set[line].col = LineIdxW'((line % 2 == 0) ? look_col_a : look_col_b);
+    assign look_hit[line]      = tag_valid[look_set[line].slot][look_set[line].col]
+                              && (tag_row[look_set[line].slot][look_set[line].col]
+                                  == look_row[line][DimW-1:SlotW]);
+    assign look_busy[line] = (ref_count[look_set[line].slot][look_set[line].col] != '0);
   end
 
-  // ---------------------------------------------------------------------------
-  // Miss issue, one fill per clock in line order
-  // ---------------------------------------------------------------------------
-  logic [Lines-1:0] first_miss;
-  logic             any_miss;
-  logic             more_misses;
-  logic             first_busy;
-  logic             issue_fill;
-  logic [      1:0] fill_line;
+  // ===========================================================================
+  // Decision register
+  // ===========================================================================
+  // The lookup is registered before it steers the fill and request pushes.
+  // It misses the updates of the cycle in which it was taken, which the
+  // forward registers below supply on the pixel's first cycle.
+  logic                      held_valid;
+  logic                      held_fresh;
+  flow_word_t                held_w;
+  logic       [   FracW-1:0] held_fx;
+  logic       [   FracW-1:0] held_fy;
+  logic       [   ByteW-1:0] held_byte_a;
+  logic       [   ByteW-1:0] held_byte_b;
+  logic       [    DimW-1:0] held_row        [Lines];
+  set_t                      held_set        [Lines];
+  logic       [   Lines-1:0] held_used;
+  logic       [   Lines-1:0] held_hit;
+  logic       [   Lines-1:0] held_busy;
+  logic       [   Lines-1:0] held_done;
 
-  assign first_miss  = line_miss & (~line_miss + Lines'(1));
-  assign any_miss    = |line_miss;
-  assign more_misses = |(line_miss & ~first_miss);
-  assign first_busy  = |(first_miss & line_busy);
-  assign issue_fill  = in_valid_i && any_miss && !first_busy && fill_room_i;
+  // Updates of the previous cycle
+  logic                      fwd_push;
+  set_t                      fwd_push_set    [Lines];
+  logic       [   Lines-1:0] fwd_push_cached;
+  logic                      fwd_alloc;
+  set_t                      fwd_alloc_set;
+  logic       [ RowTagW-1:0] fwd_alloc_row;
+
+  logic       [   Lines-1:0] hit;
+  logic       [   Lines-1:0] busy;
+  logic       [   Lines-1:0] pending;
+  logic       [   Lines-1:0] first_pending;
+  logic       [   Lines-1:0] side;
+  logic       [   Lines-1:0] cached;
+  logic                      more_pending;
+  logic       [         1:0] fill_line;
+  logic                      room;
+  logic                      issue_fill;
+  logic                      issue_side;
+  logic                      load;
+  logic       [    SeqW-1:0] issue_count;
+  logic       [FillSeqW-1:0] fill_count;
+  logic       [ FlightW-1:0] in_flight;
+  logic       [ LatPtrW-1:0] side_slot;
+
+  assign side_slot = issue_count[LatPtrW-1:0];
+
+  for (genvar line = 0; line < Lines; line++) begin : g_forward
+    logic [Lines-1:0] ref_match;
+    logic             alloc_match;
+
+    for (genvar other = 0; other < Lines; other++) begin : g_other
+      assign ref_match[other] = fwd_push_cached[other] && (fwd_push_set[other] == held_set[line]);
+    end
+
+    assign alloc_match = fwd_alloc && (fwd_alloc_set == held_set[line]);
+    assign hit[line]   = (held_fresh && alloc_match)
+                       ? (fwd_alloc_row == held_row[line][DimW-1:SlotW]) : held_hit[line];
+    assign busy[line] = held_busy[line] || (held_fresh && fwd_push && (|ref_match));
+  end
+
+  assign pending       = held_used & ~hit & ~held_done;
+  assign first_pending = pending & (~pending + Lines'(1));
+  assign more_pending  = |(pending & ~first_pending);
+  assign side          = held_used & ~hit & busy;
+  assign cached        = held_used & ~side;
 
   always_comb begin
     fill_line = '0;
     for (int line = Lines - 1; line >= 0; line--) begin
-      if (line_miss[line]) begin
+      if (pending[line]) begin
         fill_line = 2'(line);
       end
     end
   end
 
-  // The pixel leaves in the cycle its last miss is issued.
-  assign req_push_o = in_valid_i && req_room_i && (!any_miss || (issue_fill && !more_misses));
-  assign in_ready_o = req_push_o;
+  // A side fill writes the slot of the request's own FIFO entry, which is free
+  // only while fewer than LatDepth requests are in flight.
+  assign room       = (in_flight < FlightW'(LatDepth));
+  assign issue_fill = held_valid && (|pending) && fill_room_i && room;
+  assign issue_side = issue_fill && |(first_pending & busy);
+  assign req_push_o = held_valid && room && (!(|pending) || (issue_fill && !more_pending));
+  assign load       = !held_valid || req_push_o;
+  assign in_ready_o = load;
 
-  // Beats stop at the row end
-  assign fill_push_o = issue_fill;
-  assign fill_entry_o.row = line_row[fill_line];
-  assign fill_entry_o.line = line_col[fill_line];
-  assign fill_entry_o.beats = (line_col[fill_line] == LineColW'(byte_last >> LineShift))
-                            ? 3'({1'b0, byte_last[5:4]} + 3'd1) : 3'd4;
-
-  // ---------------------------------------------------------------------------
-  // Request record
-  // ---------------------------------------------------------------------------
-  assign req_o.need = fill_count + FillSeqW'(issue_fill);
-  assign req_o.w = in_pos_i.w;
-  assign req_o.fy = in_pos_i.fy;
-  assign req_o.fx = in_pos_i.fx;
-  assign req_o.wide = wide_i;
-  assign req_o.yb_slot = yb[SlotW-1:0];
-  assign req_o.ya_slot = in_pos_i.ya[SlotW-1:0];
-  assign req_o.xb = byte_b;
-  assign req_o.xa = byte_a;
-
-  // ---------------------------------------------------------------------------
-  // Counters and tag updates
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      issue_count <= '0;
-      fill_count  <= '0;
+      held_valid <= 1'b0;
+      held_fresh <= 1'b0;
     end else begin
-      issue_count <= issue_count + SeqW'(req_push_o);
-      fill_count  <= fill_count + FillSeqW'(issue_fill);
+      if (load) begin
+        held_valid <= in_valid_i;
+      end
+      held_fresh <= load && in_valid_i;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (load && in_valid_i) begin
+      held_w      <= in_pos_i.w;
+      held_fx     <= in_pos_i.fx;
+      held_fy     <= in_pos_i.fy;
+      held_byte_a <= look_byte_a;
+      held_byte_b <= look_byte_b;
+      held_row    <= look_row;
+      held_set    <= look_set;
+      held_used   <= look_used;
+      held_hit    <= look_hit;
+      held_busy   <= look_busy;
+      held_done   <= '0;
+    end else if (held_valid && !load) begin
+      held_hit  <= hit;
+      held_busy <= busy;
+      if (issue_fill) begin
+        held_done <= held_done | first_pending;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fill entry
+  // ===========================================================================
+  // A side fill reads the words of its line that the pixel needs: the word of
+  // xa through the word of xb, or one word when the two columns lie in
+  // different lines.
+  logic [   ByteW-1:0] byte_last;
+  logic [LineColW-1:0] fill_col;
+  logic [WordColW-1:0] word_a;
+  logic [WordColW-1:0] word_b;
+  logic                two_cols;
+  logic                last_col;
+
+  assign byte_last = wide_i ? {width_last_i, 1'b1} : {1'b0, width_last_i};
+  assign word_a    = WordColW'(held_byte_a >> WordShift);
+  assign word_b    = WordColW'(held_byte_b >> WordShift);
+  assign two_cols  = held_used[1];
+  assign fill_col  = LineColW'((fill_line[0] ? held_byte_b : held_byte_a) >> LineShift);
+  assign last_col  = (fill_col == LineColW'(byte_last >> LineShift));
+
+  always_comb begin
+    fill_entry_o.side      = issue_side;
+    fill_entry_o.side_slot = side_slot;
+    fill_entry_o.row       = held_row[fill_line];
+    if (issue_side) begin
+      fill_entry_o.word  = fill_line[0] ? word_b : word_a;
+      fill_entry_o.beats = (two_cols || (word_a == word_b)) ? 3'd1 : 3'd2;
+    end else begin
+      fill_entry_o.word  = {fill_col, 2'b00};
+      fill_entry_o.beats = last_col ? 3'({1'b0, byte_last[5:4]} + 3'd1) : 3'd4;
+    end
+  end
+
+  assign fill_push_o     = issue_fill;
+
+  // ===========================================================================
+  // Request record
+  // ===========================================================================
+
+  assign req_o.need      = fill_count + FillSeqW'(issue_fill);
+  assign req_o.side_slot = side_slot;
+  assign req_o.side      = side;
+  assign req_o.cached    = cached;
+  assign req_o.w         = held_w;
+  assign req_o.fy        = held_fy;
+  assign req_o.fx        = held_fx;
+  assign req_o.wide      = wide_i;
+  assign req_o.yb_slot   = held_set[2].slot;
+  assign req_o.ya_slot   = held_set[0].slot;
+  assign req_o.xb        = held_byte_b;
+  assign req_o.xa        = held_byte_a;
+
+  // ===========================================================================
+  // Counters, forward registers and tag updates
+  // ===========================================================================
+  logic         retire_valid;
+  warp_retire_t retire_lines;
+  set_t         retire_set   [Lines];
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      tag_valid <= '{default: '0};
-    end else if (issue_fill) begin
-      tag_valid[line_slot[fill_line]][line_idx[fill_line]] <= 1'b1;
+      issue_count  <= '0;
+      fill_count   <= '0;
+      in_flight    <= '0;
+      retire_valid <= 1'b0;
+      fwd_push     <= 1'b0;
+      fwd_alloc    <= 1'b0;
+    end else begin
+      issue_count  <= issue_count + SeqW'(req_push_o);
+      fill_count   <= fill_count + FillSeqW'(issue_fill);
+      in_flight    <= in_flight + FlightW'(req_push_o) - FlightW'(retire_i);
+      retire_valid <= retire_i;
+      fwd_push     <= req_push_o;
+      fwd_alloc    <= issue_fill && !issue_side;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_fill) begin
-      tag_row[line_slot[fill_line]][line_idx[fill_line]] <= line_row[fill_line];
+    if (retire_i) begin
+      retire_lines <= retire_lines_i;
+    end
+    if (req_push_o) begin
+      fwd_push_set    <= held_set;
+      fwd_push_cached <= cached;
+    end
+    if (issue_fill && !issue_side) begin
+      fwd_alloc_set <= held_set[fill_line];
+      fwd_alloc_row <= held_row[fill_line][DimW-1:SlotW];
     end
   end
 
-  // The used lines of one pixel always fall in distinct sets.
-  always_ff @(posedge clk_i) begin
-    for (int line = 0; line < Lines; line++) begin
-      if (req_push_o && line_used[line]) begin
-        last_use[line_slot[line]][line_idx[line]] <= issue_count;
+  assign retire_set[0].slot = retire_lines.ya_slot;
+  assign retire_set[1].slot = retire_lines.ya_slot;
+  assign retire_set[2].slot = retire_lines.yb_slot;
+  assign retire_set[3].slot = retire_lines.yb_slot;
+  assign retire_set[0].col  = LineIdxW'(retire_lines.col_a);
+  assign retire_set[1].col  = LineIdxW'(retire_lines.col_b);
+  assign retire_set[2].col  = LineIdxW'(retire_lines.col_a);
+  assign retire_set[3].col  = LineIdxW'(retire_lines.col_b);
+
+  // The lines of one request lie in distinct sets, so a set gains and loses
+  // at most one reference per clock.
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_slot
+    for (genvar col = 0; col < NumLines; col++) begin : g_col
+      logic [Lines-1:0] push_match;
+      logic [Lines-1:0] retire_match;
+      logic             gain;
+      logic             lose;
+
+      for (genvar line = 0; line < Lines; line++) begin : g_line
+        assign push_match[line]   = cached[line] && (held_set[line].slot == SlotW'(slot))
+                                 && (held_set[line].col == LineIdxW'(col));
+        assign retire_match[line] = retire_lines.cached[line] && (retire_set[line].slot == SlotW'(slot))
+                                 && (retire_set[line].col == LineIdxW'(col));
+      end
+
+      assign gain = req_push_o && (|push_match);
+      assign lose = retire_valid && (|retire_match);
+
+      always_ff @(posedge clk_i) begin
+        if (!rst_ni || clear_i) begin
+          ref_count[slot][col] <= '0;
+          tag_valid[slot][col] <= 1'b0;
+        end else begin
+          ref_count[slot][col] <= ref_count[slot][col] + RefW'(gain) - RefW'(lose);
+          if (issue_fill && !issue_side && (held_set[fill_line].slot == SlotW'(slot))
+              && (held_set[fill_line].col == LineIdxW'(col))) begin
+            tag_valid[slot][col] <= 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (issue_fill && !issue_side && (held_set[fill_line].slot == SlotW'(slot))
+            && (held_set[fill_line].col == LineIdxW'(col))) begin
+          tag_row[slot][col] <= held_row[fill_line][DimW-1:SlotW];
+        end
       end
     end
   end

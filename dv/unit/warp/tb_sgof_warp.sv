@@ -44,9 +44,13 @@ module tb_sgof_warp
   int unsigned height;
   int unsigned level;
   int unsigned latency;
+  int unsigned jitter;
+  int unsigned band_rows;
+  string       flow_file;
   int unsigned gap_pct;
   int unsigned stall_pct;
   bit          measure;
+  real         max_cpp;  // worst-case cycles per pixel, checked when given
 
   // ===========================================================================
   // Random numbers from a named seed
@@ -158,8 +162,30 @@ module tb_sgof_warp
     FlowRotate,
     FlowFar,
     FlowSaturate,
-    FlowRandom
+    FlowRandom,
+    FlowRough,
+    FlowFile
   } flow_kind_e;
+
+  // Coarse flow words of a model scene, one hex word per line
+  function automatic void read_flow_file();
+    int fd;
+    int count;
+    logic [31:0] word;
+    fd = $fopen(flow_file, "r");
+    if (fd == 0) begin
+      $fatal(1, "cannot open flow file %s", flow_file);
+    end
+    for (int index = 0; index < int'(coarse_width * coarse_height); index++) begin
+      count = $fscanf(fd, "%h", word);
+      if (count != 1) begin
+        $fatal(1, "flow file %s ends at word %0d", flow_file, index);
+      end
+      coarse_u[index] = int'($signed(word[15:0]));
+      coarse_v[index] = int'($signed(word[31:16]));
+    end
+    $fclose(fd);
+  endfunction
 
   function automatic void build_scene(int unsigned scene_w, int unsigned scene_h, flow_kind_e kind);
     real angle, cx, cy, fine_x, fine_y;
@@ -170,7 +196,7 @@ module tb_sgof_warp
     coarse_height = (scene_h + 1) / 2;
     wide          = (level != 0);
     stride        = (((scene_w << wide) + 15) / 16) * 16 + 32;
-    has_coarse    = (kind != FlowNone);
+    has_coarse    = (kind != FlowNone) && !(kind == FlowFile && flow_file == "");
     image         = new[stride * scene_h];
     samples       = new[scene_w * scene_h];
     for (int i = 0; i < int'(stride * scene_h); i++) begin
@@ -218,12 +244,20 @@ module tb_sgof_warp
             coarse_u[index] = int'(rand32() % 769) - 384;
             coarse_v[index] = int'(rand32() % 769) - 384;
           end
+          // Sample rows and columns spread over a band of band_rows
+          FlowRough: begin
+            coarse_u[index] = int'(rand32() % (64 * band_rows)) - 32 * int'(band_rows);
+            coarse_v[index] = int'(rand32() % (64 * band_rows)) - 32 * int'(band_rows);
+          end
           default: begin
             coarse_u[index] = 0;
             coarse_v[index] = 0;
           end
         endcase
       end
+    end
+    if (kind == FlowFile && has_coarse) begin
+      read_flow_file();
     end
     build_reference();
   endfunction
@@ -233,12 +267,39 @@ module tb_sgof_warp
   // ===========================================================================
   longint unsigned cycle;
   longint unsigned watchdog_limit;
+  longint unsigned progress_cycle;
+  longint unsigned progress_limit;  // cycles allowed between two samples
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (checking && cycle > progress_cycle + progress_limit) begin
+      $fatal(1, "watchdog: no sample for %0d cycles at cycle %0d (%0d of %0d samples)", progress_limit,
+             cycle, out_index, scene_width * scene_height);
+    end
     if (cycle > watchdog_limit) begin
       $fatal(1, "watchdog: no progress by cycle %0d (%0d of %0d samples)", cycle, out_index,
              scene_width * scene_height);
+    end
+  end
+
+  // ===========================================================================
+  // Statistics from the design hierarchy
+  // ===========================================================================
+  // Cycles in which the tag stage holds a pixel without pushing it, and the
+  // side fills, which serve lines whose set a queued request still reads.
+  logic            tag_stall;
+  longint unsigned stall_cycles;
+  longint unsigned side_fills;
+  longint unsigned fill_beats;
+  bit              stats_run;
+
+  assign tag_stall = dut.u_tag.held_valid && !dut.u_tag.req_push_o;
+
+  always @(posedge clk) begin
+    if (stats_run) begin
+      stall_cycles <= stall_cycles + longint'(tag_stall);
+      side_fills   <= side_fills + longint'(dut.u_tag.fill_push_o && dut.u_tag.fill_entry_o.side);
+      fill_beats   <= fill_beats + longint'(fill.rsp_valid && fill.rsp_ready);
     end
   end
 
@@ -278,7 +339,8 @@ module tb_sgof_warp
         if (fill.req_addr < I2Base || fill.req_addr + 16 * fill.req_beats > I2Base + image.size()) begin
           $fatal(1, "fill request 0x%08x x %0d outside I2", fill.req_addr, fill.req_beats);
         end
-        fill_queue.push_back('{fill.req_addr, int'(fill.req_beats), cycle + longint'(latency)});
+        fill_queue.push_back('{fill.req_addr, int'(fill.req_beats),
+                             cycle + longint'(latency) + longint'((jitter != 0) ? rand32() % jitter : 0)});
         fill_count++;
       end
       fill.req_ready <= !chance(gap_pct);
@@ -360,6 +422,7 @@ module tb_sgof_warp
         end
         out_index++;
         last_out_cycle = cycle;
+        progress_cycle = cycle;
       end
       out.ready <= !chance(stall_pct);
     end
@@ -394,7 +457,13 @@ module tb_sgof_warp
 
   task automatic run_pass(string label);
     longint unsigned start_cycle;
-    watchdog_limit = cycle + 64 * scene_width * scene_height + 20 * latency * scene_height + 20000;
+    // The unit takes at most 17 cycles per pixel at full fill bandwidth.
+    watchdog_limit = cycle + 24 * scene_width * scene_height + 20 * (latency + jitter) * scene_height + 20000;
+    progress_cycle = cycle;
+    stall_cycles = 0;
+    side_fills = 0;
+    fill_beats = 0;
+    stats_run = 1'b1;
     start_pass(PassFirst);
     start_cycle = cycle;
     wait (out_index == scene_width * scene_height);
@@ -404,10 +473,18 @@ module tb_sgof_warp
     end
     $display("%s: %0dx%0d checked, %0d fills, %0d cycles", label, scene_width, scene_height, fill_count,
              last_out_cycle - start_cycle);
+    stats_run = 1'b0;
+    $display(
+        "warp stats: level %0d, %0d cycles, %0d fills, %0d side fills, %0d fill beats, %0d tag stall cycles",
+        level, last_out_cycle - start_cycle, fill_count, side_fills, fill_beats, stall_cycles);
     if (measure) begin
       $display("figure: warp_cycles_per_pixel %0.4f (%0dx%0d, fill latency %0d)",
                real'(last_out_cycle - start_cycle) / real'(scene_width * scene_height), scene_width,
                scene_height, latency);
+    end
+    if (max_cpp > 0.0 && real'(last_out_cycle - start_cycle) > max_cpp * real'(scene_width * scene_height)) begin
+      $fatal(1, "%s: %0.4f cycles per pixel, worst case %0.2f", label,
+             real'(last_out_cycle - start_cycle) / real'(scene_width * scene_height), max_cpp);
     end
     coarse_run = 1'b0;
     fill_count = 0;
@@ -427,7 +504,8 @@ module tb_sgof_warp
 
   // Flush part way through a pass, then run a full pass on a new scene
   task automatic flush_pass();
-    watchdog_limit = cycle + 64 * scene_width * scene_height + 20000;
+    watchdog_limit = cycle + 24 * scene_width * scene_height + 20 * (latency + jitter) * scene_height + 20000;
+    progress_cycle = cycle;
     start_pass(PassFirst);
     wait (out_index >= scene_width * scene_height / 3);
     discarding = 1'b1;
@@ -457,10 +535,16 @@ module tb_sgof_warp
     if (!$value$plusargs("width=%d", width)) width = 64;
     if (!$value$plusargs("height=%d", height)) height = 32;
     if (!$value$plusargs("level=%d", level)) level = 0;
+    if (!$value$plusargs("flow_file=%s", flow_file)) flow_file = "";
     if (!$value$plusargs("latency=%d", latency)) latency = 20;
+    if (!$value$plusargs("jitter=%d", jitter)) jitter = 0;
+    if (!$value$plusargs("band=%d", band_rows)) band_rows = 16;
     if (!$value$plusargs("gaps=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall=%d", stall_pct)) stall_pct = 0;
     measure        = $test$plusargs("measure");
+    progress_limit = 40 * longint'(latency + jitter) + 5000;
+    progress_cycle = 0;
+    if (!$value$plusargs("max_cpp=%f", max_cpp)) max_cpp = 0.0;
     rng_state      = hash_name(seed_name);
 
     watchdog_limit = 1000;
@@ -470,6 +554,7 @@ module tb_sgof_warp
     pass.flush     = 1'b0;
     pass.cfg       = '0;
     fill_drop      = 1'b0;
+    stats_run      = 1'b0;
     coarse_run     = 1'b0;
     checking       = 1'b0;
     discarding     = 1'b0;
@@ -502,6 +587,14 @@ module tb_sgof_warp
       "saturate": begin
         build_scene(width, height, FlowSaturate);
         run_pass("saturated flow");
+      end
+      "file": begin
+        build_scene(width, height, FlowFile);
+        run_pass("model flow");
+      end
+      "rough": begin
+        build_scene(width, height, FlowRough);
+        run_pass("rough flow");
       end
       "coarse": begin
         build_scene(width, height, FlowRandom);
