@@ -6,12 +6,23 @@ SGOF_ROOT        := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 SGOF_MAX_WIDTH   ?= 1280
 SGOF_NUM_STAGES  ?= 8
 SGOF_PYR_LEVELS  ?= 3
+SGOF_UNIT        ?=
 
-export PLATFORM    = asap7
-export DESIGN_NAME = sgof_top
-export DESIGN_NICKNAME = sgof_w$(SGOF_MAX_WIDTH)_s$(SGOF_NUM_STAGES)_l$(SGOF_PYR_LEVELS)
+export PLATFORM = asap7
+SGOF_BUILD_NAME = w$(SGOF_MAX_WIDTH)_s$(SGOF_NUM_STAGES)_l$(SGOF_PYR_LEVELS)
 
-export VERILOG_FILES = $(addprefix $(SGOF_ROOT)/,$(shell $(SGOF_ROOT)/syn/files.sh))
+# Whole design, or one unit behind its flat-port wrapper
+ifeq ($(SGOF_UNIT),)
+export DESIGN_NAME     = sgof_top
+export DESIGN_NICKNAME = sgof_$(SGOF_BUILD_NAME)
+SGOF_WRAPPER =
+else
+export DESIGN_NAME     = sgof_$(SGOF_UNIT)_flat
+export DESIGN_NICKNAME = sgof_$(SGOF_UNIT)_$(SGOF_BUILD_NAME)
+SGOF_WRAPPER = syn/units/sgof_$(SGOF_UNIT)_flat.sv
+endif
+
+export VERILOG_FILES = $(addprefix $(SGOF_ROOT)/,$(shell $(SGOF_ROOT)/syn/files.sh) $(SGOF_WRAPPER))
 export VERILOG_TOP_PARAMS = MAX_WIDTH $(SGOF_MAX_WIDTH) NUM_STAGES $(SGOF_NUM_STAGES) PYR_LEVELS $(SGOF_PYR_LEVELS)
 export VERILOG_DEFINES = -D SGOF_MACROS
 export SDC_FILE = $(SGOF_ROOT)/syn/constraints.sdc
@@ -22,7 +33,9 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE     =
 
 # RAM macros behind the wrappers
-ASAP7_MACROS = fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64
+ASAP7_MACROS = fakeram7_2048x39 fakeram_512x8 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
+               fakeram7_256x34 fakeram7_256x32 fakeram7_128x64 fakeram7_64x21 fakeram_64x22 \
+               fakeram_64x20 fakeram_32x46 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(ASAP7_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ASAP7_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

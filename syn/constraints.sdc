@@ -2,8 +2,6 @@
 # constraints.sdc : one clock at 480 MHz, port delays
 # =============================================================================
 
-current_design sgof_top
-
 set clock_period 2083
 set input_max    600
 set input_min    50

@@ -8,7 +8,7 @@ foreach lib [glob $platform/lib/NLDM/*RVT_SS*.lib*] {
     read_liberty $lib
   }
 }
-foreach macro {fakeram_256x64 fakeram7_2048x39 fakeregfile_128x64} {
+foreach macro [split $::env(SGOF_MACROS)] {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_verilog $::env(SGOF_NETLIST)

@@ -2,12 +2,14 @@
 // sgof_ram_sp.sv : single-port RAM wrapper
 // =============================================================================
 
-// One access per cycle, read data one cycle after an enabled read. No write
-// mask. With SGOF_MACROS defined, arrays over 4,096 bits are built from the
-// platform's fakeram macros, and smaller ones stay as flops.
+// One access per cycle, read data one cycle after an enabled read, held until
+// the next read. No write mask. With SGOF_MACROS defined, the array is tiled
+// from the platform's single-port fakeram macros with the least area, banked
+// over depth and sliced over width. An array of at most 4,096 bits stays in
+// flops when that is smaller than its tiling.
 module sgof_ram_sp #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 64,
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 64,
     localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk_i,
@@ -18,9 +20,131 @@ module sgof_ram_sp #(
     output logic [Width-1:0] rdata_o
 );
 
+  // ---------------------------------------------------------------------------
+  // Macro table
+  // ---------------------------------------------------------------------------
+  // Outline areas from the ASAP7 LEF files in 0.001 um2, deepest first so that
+  // every bank base is a multiple of its own depth. The 64x25 and 64x28 macros
+  // are left out because their edge pins sit at half the pitch of the others.
+  localparam int unsigned Kinds = 12;
+  localparam int unsigned NoKind = Kinds;
+
+  localparam int unsigned KindDepth[Kinds] = '{2048, 512, 256, 256, 256, 256, 256, 128, 64, 64, 64, 32};
+  localparam int unsigned KindWidth[Kinds] = '{39, 8, 256, 128, 64, 34, 32, 64, 21, 22, 20, 46};
+  localparam int unsigned KindArea[Kinds] = '{
+      3386978,  // fakeram7_2048x39
+      175560,  // fakeram_512x8
+      2793000,  // fakeram7_256x256
+      1404480,  // fakeram_256x128
+      702240,  // fakeram_256x64
+      375060,  // fakeram7_256x34
+      351120,  // fakeram7_256x32
+      361152,  // fakeram7_128x64
+      61712,  // fakeram7_64x21
+      65968,  // fakeram_64x22
+      59584,  // fakeram_64x20
+      68096  // fakeram_32x46
+  };
+
+  // ---------------------------------------------------------------------------
+  // Tiling plan
+  // ---------------------------------------------------------------------------
+  // Depth is searched in steps of the shallowest macro. The cost is the area
+  // with the macro count below it, so that a tie goes to fewer macros. A plan
+  // holds the cost in its low 64 bits, then the number of banks of each kind.
+  localparam int unsigned Step = 32;
+  localparam int unsigned Steps = (Depth + Step - 1) / Step;
+  localparam int unsigned CountW = 8;
+  localparam int unsigned PlanW = 64 + Kinds * CountW;
+  localparam int unsigned TieW = 10;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int unsigned slices_of(int unsigned kind);
+    return (Width + KindWidth[kind] - 1) / KindWidth[kind];
+  endfunction
+
+  function automatic logic [PlanW-1:0] plan();
+    longint unsigned             cost      [Steps+1];
+    int unsigned                 pick      [Steps+1];
+    int unsigned                 rest;
+    int unsigned                 left;
+    longint unsigned             bank_cost;
+    logic            [PlanW-1:0] result;
+
+    cost[0] = 0;
+    pick[0] = NoKind;
+    for (int unsigned steps = 1; steps <= Steps; steps++) begin
+      cost[steps] = '1;
+      pick[steps] = NoKind;
+      for (int unsigned kind = 0; kind < Kinds; kind++) begin
+        rest      = (steps > KindDepth[kind] / Step) ? steps - KindDepth[kind] / Step : 0;
+        bank_cost = (longint'(slices_of(kind)) * KindArea[kind] << TieW) + longint'(slices_of(kind));
+        if (cost[rest] + bank_cost < cost[steps]) begin
+          cost[steps] = cost[rest] + bank_cost;
+          pick[steps] = kind;
+        end
+      end
+    end
+
+    result       = '0;
+    result[63:0] = cost[Steps];
+    left         = Steps;
+    while (left > 0) begin
+      result[64+pick[left]*CountW+:CountW] += 1'b1;
+      left = (left > KindDepth[pick[left]] / Step) ? left - KindDepth[pick[left]] / Step : 0;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic int unsigned plan_count(logic [PlanW-1:0] result, int unsigned kind);
+    return int'(result[64+kind*CountW+:CountW]);
+  endfunction
+
+  function automatic int unsigned plan_banks(logic [PlanW-1:0] result);
+    int unsigned banks;
+    banks = 0;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      banks += plan_count(result, kind);
+    end
+    return banks;
+  endfunction
+
+  // Kind of a bank, banks in table order
+  function automatic int unsigned plan_kind(logic [PlanW-1:0] result, int unsigned bank);
+    int unsigned index;
+    index = 0;
+    for (int unsigned kind = 0; kind < Kinds; kind++) begin
+      if (bank < index + plan_count(result, kind)) begin
+        return kind;
+      end
+      index += plan_count(result, kind);
+    end
+    return NoKind;
+  endfunction
+
+  function automatic int unsigned plan_base(logic [PlanW-1:0] result, int unsigned bank);
+    int unsigned base;
+    base = 0;
+    for (int unsigned lower = 0; lower < bank; lower++) begin
+      base += KindDepth[plan_kind(result, lower)];
+    end
+    return base;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Flops or macros
+  // ---------------------------------------------------------------------------
 `ifdef SGOF_MACROS
-  localparam bit UseMacro = (Depth * Width) > 4096;
+  // DFF with its write select and read multiplexer share, 0.001 um2 per bit
+  localparam longint unsigned FlopBitArea = 500;
+  localparam int unsigned FlopBitsMax = 4096;
+
+  localparam logic [PlanW-1:0] Plan = plan();
+  localparam bit UseMacro = ((Depth * Width) > FlopBitsMax) ||
+      ((Plan[63:0] >> TieW) < longint'(Depth * Width) * FlopBitArea);
 `else
+  localparam logic [PlanW-1:0] Plan = '0;
   localparam bit UseMacro = 1'b0;
 `endif
 
@@ -38,50 +162,184 @@ module sgof_ram_sp #(
       end
     end
 
-  end else if (Depth <= 256) begin : g_macro_256
+  end else begin : g_macro
 
-    // 256-deep macros, 64-bit slices
-    localparam int unsigned Slices = (Width + 63) / 64;
-    logic [Slices*64-1:0] wide_wdata;
-    logic [Slices*64-1:0] wide_rdata;
-    logic [7:0] macro_addr;
+    localparam int unsigned Banks = plan_banks(Plan);
 
-    assign wide_wdata = {{(Slices * 64 - Width) {1'b0}}, wdata_i};
-    assign macro_addr = 8'(addr_i);
-    assign rdata_o    = wide_rdata[Width-1:0];
+    logic [Banks-1:0] bank_hit;
+    logic [Banks-1:0] read_bank_q;
+    logic [Width-1:0] bank_rdata  [Banks];
+    logic [Width-1:0] read_data;
 
-    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-      fakeram_256x64 u_macro (
-          .clk    (clk_i),
-          .ce_in  (en_i),
-          .we_in  (we_i),
-          .addr_in(macro_addr),
-          .wd_in  (wide_wdata[slice*64+:64]),
-          .rd_out (wide_rdata[slice*64+:64])
-      );
+    // Read select, registered with the read so the output mux follows the macro
+    always_ff @(posedge clk_i) begin
+      if (en_i && !we_i) begin
+        read_bank_q <= bank_hit;
+      end
     end
 
-  end else begin : g_macro_2048
+    always_comb begin
+      read_data = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (read_bank_q[bank]) begin
+          read_data |= bank_rdata[bank];
+        end
+      end
+    end
 
-    // 2048-deep macros, 39-bit slices
-    localparam int unsigned Slices = (Width + 38) / 39;
-    logic [Slices*39-1:0] wide_wdata;
-    logic [Slices*39-1:0] wide_rdata;
-    logic [10:0] macro_addr;
+    assign rdata_o = read_data;
 
-    assign wide_wdata = {{(Slices * 39 - Width) {1'b0}}, wdata_i};
-    assign macro_addr = 11'(addr_i);
-    assign rdata_o    = wide_rdata[Width-1:0];
+    for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+      localparam int unsigned Kind = plan_kind(Plan, bank);
+      localparam int unsigned Base = plan_base(Plan, bank);
+      localparam int unsigned MacroW = KindWidth[Kind];
+      localparam int unsigned MacroAddrW = $clog2(KindDepth[Kind]);
+      localparam int unsigned Slices = slices_of(Kind);
 
-    for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
-      fakeram7_2048x39 u_macro (
-          .clk    (clk_i),
-          .ce_in  (en_i),
-          .we_in  (we_i),
-          .addr_in(macro_addr),
-          .wd_in  (wide_wdata[slice*39+:39]),
-          .rd_out (wide_rdata[slice*39+:39])
-      );
+      logic                     macro_en;
+      logic [   MacroAddrW-1:0] macro_addr;
+      logic [Slices*MacroW-1:0] wide_wdata;
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [Slices*MacroW-1:0] wide_rdata;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign bank_hit[bank]   = (32'(addr_i) >> MacroAddrW) == (Base >> MacroAddrW);
+      assign macro_en         = en_i && bank_hit[bank];
+      assign macro_addr       = MacroAddrW'(addr_i);
+      assign wide_wdata       = (Slices * MacroW)'(wdata_i);
+      assign bank_rdata[bank] = wide_rdata[Width-1:0];
+
+      for (genvar slice = 0; slice < Slices; slice++) begin : g_slice
+        logic [MacroW-1:0] slice_wdata;
+        logic [MacroW-1:0] slice_rdata;
+
+        assign slice_wdata = wide_wdata[slice*MacroW+:MacroW];
+        assign wide_rdata[slice*MacroW+:MacroW] = slice_rdata;
+
+        case (Kind)
+          0: begin : g_2048x39
+            fakeram7_2048x39 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          1: begin : g_512x8
+            fakeram_512x8 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          2: begin : g_256x256
+            fakeram7_256x256 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          3: begin : g_256x128
+            fakeram_256x128 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          4: begin : g_256x64
+            fakeram_256x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          5: begin : g_256x34
+            fakeram7_256x34 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          6: begin : g_256x32
+            fakeram7_256x32 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          7: begin : g_128x64
+            fakeram7_128x64 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          8: begin : g_64x21
+            fakeram7_64x21 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          9: begin : g_64x22
+            fakeram_64x22 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          10: begin : g_64x20
+            fakeram_64x20 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeram_32x46 u_macro (
+                .clk    (clk_i),
+                .ce_in  (macro_en),
+                .we_in  (we_i),
+                .addr_in(macro_addr),
+                .wd_in  (slice_wdata),
+                .rd_out (slice_rdata)
+            );
+          end
+        endcase
+      end
     end
 
   end
