@@ -158,6 +158,7 @@ module sgof_axi_mem
   longint unsigned valid_cycles = 0;
   longint unsigned last_addr_cycle = 0;
   longint unsigned last_activity_cycle = 0;
+  longint unsigned last_write_cycle = 0;
 
   int unsigned     inj_r_seen_arm = 0;
   int unsigned     inj_r_count = 0;
@@ -530,6 +531,7 @@ module sgof_axi_mem
         w_q.push_back(w);
         wr_beats++;
         last_activity_cycle = cycle;
+        last_write_cycle    = cycle;
       end
 
       while (aw_q.size() != 0 && w_q.size() != 0) begin

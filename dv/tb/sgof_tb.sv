@@ -255,7 +255,9 @@ module sgof_tb;
   // ===========================================================================
 
   // The whole-test limit is sized from the case when no +max_cycles is given.
-  // A job with no bus handshake for stall_cycles ends the run much earlier.
+  // Every pass writes as it goes, so a queued or active job with no W beat
+  // for stall_cycles ends the run much earlier, whether the bus is still or
+  // busy with reads.
   longint unsigned max_cycles   = 200_000;
   longint unsigned stall_cycles = 50_000;
   bit              jobs_open    = 1'b0;
@@ -275,10 +277,10 @@ module sgof_tb;
       $fatal(1, "watchdog: no verdict after %0d cycles", max_cycles);
     end
     if (jobs_open && rst_n && u_mem.cycle > open_cycle + stall_cycles &&
-        u_mem.cycle > u_mem.last_activity_cycle + stall_cycles) begin
+        u_mem.cycle > u_mem.last_write_cycle + stall_cycles) begin
       watchdog_report();
-      $fatal(1, "watchdog: a job is queued or active and the bus has been still for %0d cycles (cycle %0d)",
-             stall_cycles, u_mem.cycle);
+      $fatal(1, "watchdog: a job is queued or active and no W beat came for %0d cycles (cycle %0d, last bus handshake at cycle %0d)",
+             stall_cycles, u_mem.cycle, u_mem.last_activity_cycle);
     end
   end
 
@@ -643,20 +645,21 @@ module sgof_tb;
     load_job(0);
   endtask
 
-  // Generous cycle bound of one job: four clocks a pixel in every pass, four
-  // more in each first pass for cache fills, and a fixed margin per pass.
+  // Cycle bound of one job: three clocks a pixel in every pass, one more in
+  // each first pass for cache fills, and a fixed margin per pass. That is
+  // about twice the rate of the cycle target.
   function automatic longint unsigned job_budget(desc_t d);
     longint unsigned cycles;
     longint unsigned pixels;
     int unsigned     passes;
     cycles = 0;
-    if (PYR_LEVELS > 1) cycles += 4 * longint'(desc_width(d)) * desc_height(d) + 20_000;
-    if (desc_pyramid_only(d) || !desc_valid(d)) return cycles + 20_000;
+    if (PYR_LEVELS > 1) cycles += 3 * longint'(desc_width(d)) * desc_height(d) + 5_000;
+    if (desc_pyramid_only(d) || !desc_valid(d)) return cycles + 5_000;
     for (int unsigned l = 0; l < PYR_LEVELS; l++) begin
       pixels = longint'(level_dim(desc_width(d), l)) * level_dim(desc_height(d), l);
       passes = (level_iters(d, l) + NUM_STAGES - 1) / NUM_STAGES;
-      cycles += 4 * pixels + longint'(passes) * (4 * pixels + (level_dim(desc_width(d), l) + 1) *
-                (NUM_STAGES + 1) + 20 * longint'(u_mem.rd_latency) + 20_000);
+      cycles += pixels + longint'(passes) * (3 * pixels + (level_dim(desc_width(d), l) + 1) *
+                (NUM_STAGES + 1) + 20 * longint'(u_mem.rd_latency) + 5_000);
     end
     return cycles;
   endfunction
