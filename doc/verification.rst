@@ -509,10 +509,11 @@ integer model or checks a rule of the Interface Datasheet. They are in
 The pyramid levels 1 and up of every job are compared as 16-bit Q8.8 samples,
 and the flow and every other expected byte of the case after them. A test
 fails when its cycle watchdog ends the run. The limit is sized from the case
-(four clocks a pixel per pass plus a margin per pass, times the job runs of
-the test, scaled up under random ready) unless the test line gives
-``+max_cycles``. A job that is queued or active while no AXI handshake is seen
-for 50,000 cycles ends the run earlier.
+(three clocks a pixel per pass, one more in a first pass and a margin per
+pass, times the job runs of the test, scaled up under random ready) unless
+the test line gives ``+max_cycles``. Every pass writes as it goes, so a job
+that is queued or active while no W beat is seen for 50,000 cycles ends the
+run earlier, whether the bus is still or busy with reads.
 
 With ``+flow_dump=<file>`` the testbench writes the level-0 flow of the last
 job, read back from memory, one pixel a line in raster order as eight hex
