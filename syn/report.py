@@ -1,62 +1,376 @@
 #!/usr/bin/env python3
 # =============================================================================
-# report.py : worst slack, cell count and macro count of a flow run
+# report.py : figures of synthesis and layout runs
 # =============================================================================
-"""Prints the figures of a flow run and fails when one cannot be read."""
+"""Prints the figures of a flow run and fails when one cannot be read.
 
+    report.py synth WORK VARIANT [--paths FILE]
+    report.py pnr WORK VARIANT UNIT...
+
+Every line of a report that is read must parse. A missing report, section or
+figure, an unparsed line or a failed timing run ends the script with an error.
+A layout that misses its pass rule (every net routed, no router DRC
+violation, no negative setup or hold slack at any corner) is printed as FAIL
+and ends the script with status 1.
+"""
+
+import argparse
+import collections
 import os
 import pathlib
 import re
 import subprocess
 import sys
 
-work = pathlib.Path(sys.argv[1]).resolve()
-variant = sys.argv[2]
-flow = pathlib.Path(os.environ["FLOW_HOME"])
-results = next(work.glob(f"results/asap7/*/{variant}"), None)
-reports = next(work.glob(f"reports/asap7/*/{variant}"), None)
-logs = next(work.glob(f"logs/asap7/*/{variant}"), None)
-if results is None or reports is None:
-    sys.exit(f"report: no flow results under {work}")
+CLOCK_PERIOD_PS = 2083.0
+MARGIN_PS = 0.1 * CLOCK_PERIOD_PS
+CORNERS = ("WC", "BC")
+TOP = "sgof_top"
 
-figures = {}
 
-# Cells and macros after synthesis
-stat = reports / "synth_stat.txt"
-if not stat.exists():
-    sys.exit(f"report: missing {stat.name}")
-text = stat.read_text()
-top = re.search(r"=== design hierarchy ===.*?^\s+(\d+)\s+\S+\s+sgof_top\s*$", text, re.S | re.M)
-if not top:
-    sys.exit("report: sgof_top cell count not found in synth_stat.txt")
-figures["cells"] = int(top.group(1))
-netlist = results / "1_2_yosys.v"
-if not netlist.exists():
-    sys.exit("report: missing 1_2_yosys.v")
-macros = re.findall(r"^\s*(fake(?:ram|regfile)\w+)\s+\S+\s*\(", netlist.read_text(), re.M)
-figures["ram_macros"] = len(macros)
+class ReportError(Exception):
+    pass
 
-# Timing: the final report after layout, or an STA run on the synthesized netlist
-final = reports / "6_finish.rpt"
-if final.exists():
-    text = final.read_text()
-    for corner_key, pattern in [("setup_wns", r"report_wns\s*\n-+\s*\nwns\s+(-?[\d.e+-]+)"),
-                                ("hold_wns", r"report_worst_slack -min.*?\nworst slack\s+(-?[\d.e+-]+)")]:
-        match = re.search(pattern, text, re.S)
+
+def need(path):
+    if not path.exists():
+        raise ReportError(f"missing {path}")
+    return path.read_text()
+
+
+def run_dir(work, kind, nickname, variant):
+    path = work / kind / "asap7" / nickname / variant
+    if not path.is_dir():
+        raise ReportError(f"no {kind} folder {path}")
+    return path
+
+
+# -----------------------------------------------------------------------------
+# Synthesis statistics
+# -----------------------------------------------------------------------------
+
+STAT_LINE = [
+    re.compile(r"^\d+\. Printing statistics\.$"),
+    re.compile(r"^Found gzip magic in file `[^']+', decompressing using zlib\.$"),
+    re.compile(r"^=== (?P<module>.+) ===$"),
+    re.compile(r"^\s+\+-+(Local Count|Count including submodules)[^.]*\.$"),
+    re.compile(r"^\s+\|\s+\+-(Local Area|Area including submodules)[^.]*\.$"),
+    re.compile(r"^\s+\|\s+\|\s*$"),
+    re.compile(r"^\s+(?P<count>\d+|-)\s+(?P<area>[-\d.E+]+)\s+(?P<name>\S+)$"),
+    re.compile(r"^\s+(?P<count>\d+|-)\s+-\s+(?P<what>[a-z ]+)$"),
+    re.compile(r"^\s+(?P<count>\d+)\s+(?P<area>[-\d.E+]+)\s+(?P<name>\S+)\s*$"),
+    re.compile(r"^\s+Chip area for (top )?module '\\(?P<module>\S+)': (?P<area>[\d.]+)$"),
+    re.compile(r"^\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$"),
+]
+
+
+def parse_stat(text):
+    """Module sections of synth_stat.txt: local cell counts, types and areas."""
+    modules = {}
+    hierarchy = None
+    current = None
+    for number, line in enumerate(text.splitlines(), 1):
+        if not line.strip():
+            continue
+        match = None
+        for pattern in STAT_LINE:
+            match = pattern.match(line)
+            if match:
+                break
         if not match:
-            sys.exit(f"report: {corner_key} not found in 6_finish.rpt")
-        figures[corner_key] = float(match.group(1))
-else:
-    sta = subprocess.run(["sta", "-no_init", "-exit", str(pathlib.Path(__file__).parent / "sta.tcl")],
-                         env={**__import__("os").environ, "SGOF_NETLIST": str(results / "1_2_yosys.v"),
-                              "SGOF_SDC": str(results / "1_2_yosys.sdc"),
-                              "SGOF_PLATFORM": str(flow / "platforms/asap7")},
-                         stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    (reports / "sgof_sta.log").write_text(sta.stdout)
-    match = re.search(r"^worst slack(?: max)?\s+(-?[\d.]+)", sta.stdout, re.M)
-    if sta.returncode != 0 or not match:
-        sys.exit("report: STA of the synthesized netlist failed, see sgof_sta.log")
-    figures["setup_wns"] = float(match.group(1))
+            raise ReportError(f"synth_stat.txt line {number} not parsed: {line.strip()}")
+        groups = match.groupdict()
+        if "module" in groups and line.startswith("==="):
+            current = groups["module"]
+            if current == "design hierarchy":
+                hierarchy = {"cells": None, "types": {}, "area": None}
+            else:
+                modules[current] = {"cells": None, "types": {}, "area": None}
+            continue
+        if "module" in groups:
+            target = hierarchy if current == "design hierarchy" else modules.get(current)
+            if target is not None and groups["module"] in (current.split("$")[0], TOP, current):
+                target["area"] = float(groups["area"])
+            continue
+        if current is None or "name" not in groups:
+            continue
+        target = hierarchy if current == "design hierarchy" else modules[current]
+        name = groups["name"]
+        if name == "cells":
+            target["cells"] = int(groups["count"])
+        elif name.endswith("_ASAP7_75t_R") or name.startswith("fake"):
+            target["types"][name] = target["types"].get(name, 0) + int(groups["count"])
+    if hierarchy is None:
+        raise ReportError("synth_stat.txt has no design hierarchy section")
+    for name, figures in list(modules.items()) + [("design hierarchy", hierarchy)]:
+        if figures["cells"] is None:
+            raise ReportError(f"synth_stat.txt: no cell count for {name}")
+    return modules, hierarchy
 
-for key, value in figures.items():
-    print(f"{variant}: {key} {value}")
+
+def unit_of(module):
+    if "$" not in module:
+        return "top"
+    path = module.split("$", 1)[1].split(".")
+    return path[1] if len(path) > 1 else "top"
+
+
+def macro_areas(flow):
+    """Outline area of every fakeram macro in the platform LEF files, um2."""
+    areas = {}
+    for lef in sorted((flow / "platforms/asap7/lef").glob("fake*.lef")):
+        size = re.search(r"^\s*SIZE\s+([\d.]+)\s+BY\s+([\d.]+)\s*;", lef.read_text(), re.M)
+        if not size:
+            raise ReportError(f"no SIZE in {lef.name}")
+        areas[lef.stem] = float(size.group(1)) * float(size.group(2))
+    return areas
+
+
+def synth_figures(reports, flow):
+    modules, hierarchy = parse_stat(need(reports / "synth_stat.txt"))
+    lef_areas = macro_areas(flow)
+    macros = {name: count for name, count in hierarchy["types"].items() if name.startswith("fake")}
+    for name in macros:
+        if name not in lef_areas:
+            raise ReportError(f"macro {name} has no LEF")
+    units = collections.defaultdict(lambda: {"cells": 0, "macros": 0, "macro_area": 0.0})
+    for module, figures in modules.items():
+        unit = units[unit_of(module)]
+        unit["cells"] += figures["cells"]
+        for name, count in figures["types"].items():
+            if name.startswith("fake"):
+                unit["macros"] += count
+                unit["macro_area"] += count * lef_areas[name]
+    if hierarchy["area"] is None:
+        raise ReportError("synth_stat.txt: no chip area")
+    return {
+        "cells": hierarchy["cells"],
+        "area_um2": hierarchy["area"],
+        "macros": sum(macros.values()),
+        "macro_area_um2": sum(count * lef_areas[name] for name, count in macros.items()),
+        "macro_types": macros,
+        "units": dict(units),
+    }
+
+
+# -----------------------------------------------------------------------------
+# Slow-corner timing of the synthesized netlist
+# -----------------------------------------------------------------------------
+
+PATH_LINE = re.compile(r"^(?P<start>\S+) \((?P<start_kind>[^)]+)\)\s*$")
+
+
+def netlist_sta(results, reports, flow, macros, paths_file):
+    script = pathlib.Path(__file__).parent / "sta.tcl"
+    env = {**os.environ,
+           "SGOF_NETLIST": str(results / "1_2_yosys.v"),
+           "SGOF_SDC": str(results / "1_2_yosys.sdc"),
+           "SGOF_PLATFORM": str(flow / "platforms/asap7"),
+           "SGOF_MACROS": " ".join(sorted(macros)),
+           "SGOF_MARGIN": f"{MARGIN_PS:.1f}"}
+    for key in ("SGOF_NETLIST", "SGOF_SDC"):
+        if not pathlib.Path(env[key]).exists():
+            raise ReportError(f"missing {env[key]}")
+    sta = subprocess.run(["sta", "-no_init", "-exit", str(script)], env=env, stdout=subprocess.PIPE,
+                         stderr=subprocess.STDOUT, text=True)
+    log = reports / "sgof_sta.log"
+    log.write_text(sta.stdout)
+    if sta.returncode != 0:
+        raise ReportError(f"STA of the synthesized netlist failed, see {log}")
+    worst = re.search(r"^worst slack max (-?[\d.]+)$", sta.stdout, re.M)
+    total = re.search(r"^tns max (-?[\d.]+)$", sta.stdout, re.M)
+    if not worst or not total:
+        raise ReportError(f"no worst slack or TNS in {log}")
+
+    # Endpoints under the margin: startpoint, endpoint, slack on one line each
+    section = re.search(r"^sgof_paths begin$(.*?)^sgof_paths end$", sta.stdout, re.M | re.S)
+    if not section:
+        raise ReportError(f"no path list in {log}")
+    paths = []
+    for line in section.group(1).splitlines():
+        if not line.strip():
+            continue
+        fields = line.split()
+        if len(fields) != 3:
+            raise ReportError(f"path line not parsed: {line}")
+        try:
+            paths.append((fields[0], fields[1], float(fields[2])))
+        except ValueError:
+            raise ReportError(f"path line not parsed: {line}") from None
+    if paths_file:
+        write_paths(paths_file, paths)
+    return float(worst.group(1)), float(total.group(1)), paths
+
+
+def path_unit(pin):
+    if "/" not in pin:
+        return "port"
+    name = pin.split("/")[0]
+    return name.split(".")[0] if name.startswith("u_") else "top"
+
+
+def write_paths(target, paths):
+    groups = collections.defaultdict(list)
+    for start, end, slack in paths:
+        groups[(path_unit(start), path_unit(end))].append((slack, start, end))
+    lines = [f"Endpoints with less than {MARGIN_PS:.0f} ps setup slack at the slow corner "
+             f"(clock period {CLOCK_PERIOD_PS:.0f} ps), worst path per endpoint, "
+             f"grouped by start unit and end unit.", f"Endpoints: {len(paths)}", ""]
+    for (start_unit, end_unit), items in sorted(groups.items(), key=lambda item: min(item[1])[0]):
+        items.sort()
+        lines.append(f"{start_unit} -> {end_unit}: {len(items)} endpoints, worst {items[0][0]:.1f} ps")
+        for slack, start, end in items:
+            lines.append(f"  {slack:8.1f}  {start}  ->  {end}")
+        lines.append("")
+    pathlib.Path(target).parent.mkdir(parents=True, exist_ok=True)
+    pathlib.Path(target).write_text("\n".join(lines))
+
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+
+TIME_LINE = re.compile(r"^Elapsed time: (?P<time>[\d:.]+)\[h:\]min:sec\. .*Peak memory: (?P<kb>\d+)KB\.$")
+
+
+def seconds(text):
+    value = 0.0
+    for part in text.split(":"):
+        value = value * 60 + float(part)
+    return value
+
+
+def layout_figures(work, variant, unit, flow):
+    nickname = None
+    for candidate in sorted((work / "results/asap7").glob(f"sgof_{unit}_*")):
+        nickname = candidate.name
+    if nickname is None:
+        raise ReportError(f"no layout results for {unit} under {work}")
+    results = run_dir(work, "results", nickname, variant)
+    reports = run_dir(work, "reports", nickname, variant)
+    logs = run_dir(work, "logs", nickname, variant)
+    figures = synth_figures(reports, flow)
+    row = {"unit": unit, "cells": figures["cells"], "macros": figures["macros"]}
+
+    # Area after layout
+    finish = need(reports / "6_finish.rpt")
+    area = re.search(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", finish, re.M)
+    if not area:
+        raise ReportError(f"{unit}: no design area in 6_finish.rpt")
+    row["area_um2"] = float(area.group(1))
+    row["utilization"] = float(area.group(2))
+
+    # Router violations after the last iteration
+    route_log = need(logs / "5_2_route.log")
+    counts = re.findall(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", route_log, re.M)
+    if not counts:
+        raise ReportError(f"{unit}: no violation count in 5_2_route.log")
+    row["drc"] = int(counts[-1])
+
+    # Routed nets and slack per corner
+    sta_log = logs / "sgof_pnr_sta.log"
+    text = need(sta_log)
+    nets = re.search(r"^sgof_pnr nets (\d+) unrouted (\d+)$", text, re.M)
+    if not nets:
+        raise ReportError(f"{unit}: no net count in {sta_log.name}")
+    row["nets"] = int(nets.group(1))
+    row["unrouted"] = int(nets.group(2))
+    parasitics = re.search(r"^sgof_pnr parasitics (\S+)$", text, re.M)
+    if not parasitics:
+        raise ReportError(f"{unit}: no parasitics line in {sta_log.name}")
+    row["parasitics"] = parasitics.group(1)
+    for corner in CORNERS:
+        for check in ("max", "min"):
+            match = re.search(rf"^sgof_pnr slack {corner} {check} worst (-?[\d.]+) tns (-?[\d.]+)$",
+                              text, re.M)
+            if not match:
+                raise ReportError(f"{unit}: no {check} slack at {corner} in {sta_log.name}")
+            row[f"{check}_{corner}"] = (float(match.group(1)), float(match.group(2)))
+
+    # Run time and peak memory over the stage logs
+    total = 0.0
+    peak = 0
+    for log in sorted(logs.glob("*.log")):
+        if log.name == "sgof_pnr_sta.log":
+            continue
+        lines = [line for line in log.read_text().splitlines() if line.startswith("Elapsed time:")]
+        if not lines:
+            raise ReportError(f"{unit}: no run time in {log.name}")
+        for line in lines:
+            match = TIME_LINE.match(line)
+            if not match:
+                raise ReportError(f"{unit}: run time line not parsed in {log.name}: {line}")
+            total += seconds(match.group("time"))
+            peak = max(peak, int(match.group("kb")))
+    row["hours"] = total / 3600
+    row["peak_gb"] = peak / 1024 / 1024
+    row["pass"] = (row["unrouted"] == 0 and row["drc"] == 0
+                   and all(row[f"{check}_{corner}"][0] >= 0
+                           for corner in CORNERS for check in ("max", "min")))
+    return row
+
+
+def print_layout(rows):
+    print("unit   cells macros area_um2 routed drc  setup_WC(wns/tns)  hold_WC   "
+          "setup_BC   hold_BC   hours  peak_GB  result")
+    for row in rows:
+        cells = [f"{row[key][0]:.1f}/{row[key][1]:.1f}"
+                 for key in ("max_WC", "min_WC", "max_BC", "min_BC")]
+        routed = "yes" if row["unrouted"] == 0 else f"no({row['unrouted']})"
+        print(f"{row['unit']:6} {row['cells']:6} {row['macros']:6} {row['area_um2']:8.0f} {routed:6} "
+              f"{row['drc']:4}  {cells[0]:17}  {cells[1]:9} {cells[2]:10} {cells[3]:9} "
+              f"{row['hours']:5.2f}  {row['peak_gb']:6.2f}  {'pass' if row['pass'] else 'FAIL'}")
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=["synth", "pnr"])
+    parser.add_argument("work")
+    parser.add_argument("variant")
+    parser.add_argument("units", nargs="*")
+    parser.add_argument("--paths", help="write the endpoints under the slack margin here")
+    args = parser.parse_args()
+    if "FLOW_HOME" not in os.environ:
+        raise ReportError("FLOW_HOME is not set")
+    flow = pathlib.Path(os.environ["FLOW_HOME"])
+    work = pathlib.Path(args.work).resolve()
+
+    if args.kind == "synth":
+        found = sorted((work / "results/asap7").glob(f"sgof_w*/{args.variant}"))
+        if len(found) != 1:
+            raise ReportError(f"expected one synthesis result under {work}, found {len(found)}")
+        results = found[0]
+        reports = work / "reports/asap7" / results.parent.name / args.variant
+        figures = synth_figures(reports, flow)
+        worst, total, paths = netlist_sta(results, reports, flow, figures["macro_types"], args.paths)
+        name = args.variant
+        print(f"{name}: cells {figures['cells']}")
+        print(f"{name}: area_um2 {figures['area_um2']:.0f}")
+        print(f"{name}: ram_macros {figures['macros']}")
+        print(f"{name}: macro_area_um2 {figures['macro_area_um2']:.0f}")
+        for macro, count in sorted(figures["macro_types"].items()):
+            print(f"{name}: macro {macro} {count}")
+        for unit, row in sorted(figures["units"].items()):
+            print(f"{name}: unit {unit} cells {row['cells']} macros {row['macros']} "
+                  f"macro_area_um2 {row['macro_area']:.0f}")
+        print(f"{name}: setup_wns_ps {worst}")
+        print(f"{name}: setup_tns_ps {total}")
+        print(f"{name}: endpoints_under_{MARGIN_PS:.0f}ps {len(paths)}")
+        return 0
+
+    if not args.units:
+        raise ReportError("pnr needs the list of units")
+    rows = [layout_figures(work, args.variant, unit, flow) for unit in args.units]
+    print_layout(rows)
+    return 0 if all(row["pass"] for row in rows) else 1
+
+
+if __name__ == "__main__":
+    try:
+        sys.exit(main())
+    except ReportError as error:
+        sys.exit(f"report: {error}")

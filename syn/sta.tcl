@@ -15,6 +15,17 @@ read_verilog $::env(SGOF_NETLIST)
 link_design sgof_top
 read_sdc $::env(SGOF_SDC)
 
-report_worst_slack -max -digits 1
-report_tns -digits 1
+puts [format "worst slack max %.1f" [sta::worst_slack -max]]
+puts [format "tns max %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max]]]
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1
+
+# Worst path of every endpoint under the margin: startpoint, endpoint, slack.
+# The pins of a path run from its endpoint back to its startpoint.
+puts "sgof_paths begin"
+foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+                    -slack_max $::env(SGOF_MARGIN)] {
+  set pins [[$path_end path] pins]
+  puts [format "%s %s %.1f" [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]] \
+    [sta::time_sta_ui [$path_end slack]]]
+}
+puts "sgof_paths end"

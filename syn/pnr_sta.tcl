@@ -1,0 +1,47 @@
+# =============================================================================
+# pnr_sta.tcl : routed nets and per-corner slack of a finished layout
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+
+# Extracted parasitics when the flow wrote them, else global-route estimates
+if {[file exists $::env(RESULTS_DIR)/6_final.spef]} {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  puts "sgof_pnr parasitics spef"
+} else {
+  estimate_parasitics -global_routing
+  puts "sgof_pnr parasitics global_route"
+}
+
+# Signal nets with two or more pins and no routed wire
+set block [ord::get_db_block]
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] eq "POWER" || [$net getSigType] eq "GROUND"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL" || [$net getWire] eq ""} {
+    incr unrouted
+  }
+}
+puts "sgof_pnr nets $nets unrouted $unrouted"
+
+# Worst slack and total negative slack per corner
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach check {max min} {
+    set worst [sta::worst_slack -corner $corner -$check]
+    set total [sta::total_negative_slack_scene_cmd $scene $check]
+    puts [format "sgof_pnr slack %s %s worst %.1f tns %.1f" $corner $check \
+      $worst [sta::time_sta_ui $total]]
+  }
+}
+
