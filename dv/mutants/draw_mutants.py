@@ -18,6 +18,7 @@ import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+NOTE = "# Deliberate test bugs. Each row is applied only to a copy of the RTL, never to the product."
 
 CONTROL_UNITS = ["regs", "seq", "dma"]
 DATAPATH_UNITS = ["pyr", "warp", "grad", "iter"]
@@ -105,9 +106,11 @@ def main():
     source.parent.mkdir(exist_ok=True)
     source.write_bytes(hashlib.sha512(args.source_name.encode()).digest() * 4096)
 
-    rows = TABLE.read_text().splitlines() if TABLE.exists() else ["id\tunit\tkind\tlocation\toperator\told\tnew\ttest"]
-    taken = {row.split("\t")[3] for row in rows[1:]}
-    next_id = len(rows)
+    rows = TABLE.read_text().splitlines() if TABLE.exists() else [NOTE, "id\tunit\tkind\tlocation\toperator\told\tnew\ttest"]
+    data = [row.split("\t") for row in rows if row.strip() and not row.startswith("#")][1:]
+    taken = {row[3] for row in data}
+    # Rows that left the table keep their ids retired
+    next_id = max([int(row[0][1:]) for row in data], default=0) + 1
 
     candidates = []
     for unit in args.units:

@@ -4,14 +4,17 @@
 # =============================================================================
 """Runs the rows of the mutant table whose unit is listed in units.txt.
 
-Each row is applied to its own copy of rtl/ and dv/. The mutant is killed
-when a test of its unit fails (a mismatch, an assertion or the cycle
-watchdog). A build error or a wall-clock time-out is no kill. A survivor
-fails the run unless its test column says `waived: <reason>`, or says
-`equivalent: ...`, in which case eqy must prove the mutated module equal to
-the original (modules with flat ports only), or says
-`known issue: <reason>`, which lists it as an open survivor that does not
-fail the run.
+The rows are deliberate test bugs. Each is applied to its own copy of rtl/
+and dv/, never to the product. The mutant is killed when a test of its unit
+fails (a mismatch, an assertion or the cycle watchdog). A build error or a
+wall-clock time-out is no kill. A survivor fails the run unless its test
+column says `waived: <reason>`, or says `equivalent: ...`, in which case the
+eqy proof dv/mutants/eqy/<id>.eqy must prove the mutated RTL equal to the
+original, or says `known issue: <reason>`, which lists it as an open
+survivor that does not fail the run.
+
+With --check, each row's old text is looked up in the RTL instead, and the
+rows whose text has moved or is gone are listed.
 """
 
 import argparse
@@ -39,34 +42,27 @@ UNIT_TESTS = {
 }
 
 
-EQY_CONFIG = """[gold]
-read_slang -D SYNTHESIS --ignore-assertions --top {top} {package} gold.sv
-prep -top {top}
-
-[gate]
-read_slang -D SYNTHESIS --ignore-assertions --top {top} {package} gate.sv
-prep -top {top}
-
-[strategy sat]
-use sat
-depth 5
-"""
+EQY_DIR = ROOT / "dv/mutants/eqy"
 
 
-def prove_row(row, path, lines):
+def prove_row(row, copy, jobs):
     work = WORK / row[0] / "eqy"
     work.mkdir(parents=True, exist_ok=True)
-    (work / "gold.sv").write_text((ROOT / row[3].split(":")[0]).read_text())
-    (work / "gate.sv").write_text("".join(lines))
-    (work / "proof.eqy").write_text(EQY_CONFIG.format(top=path.stem, package=ROOT / "rtl/pkg/sgof_pkg.sv"))
-    result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
+    template = EQY_DIR / f"{row[0]}.eqy"
+    if not template.exists():
+        return row[0], "no-proof", ""
+    text = template.read_text().format(gold=ROOT / "rtl", gate=copy / "rtl")
+    (work / "proof.eqy").write_text(text)
+    result = subprocess.run(["eqy", "-f", "-j", str(jobs), "proof.eqy"], cwd=work, stdout=subprocess.PIPE,
                             stderr=subprocess.STDOUT, text=True, env={**os.environ, "TMPDIR": "/tmp"})
-    (work / "eqy.log").write_text(result.stdout)
+    (WORK / f"{row[0]}.log").write_text(result.stdout)
     proved = result.returncode == 0 and "Successfully proved designs equivalent" in result.stdout
+    shutil.rmtree(work / "proof", ignore_errors=True)
+    shutil.rmtree(copy)
     return row[0], "equivalent" if proved else "not-proved", ""
 
 
-def run_row(row):
+def run_row(row, eqy_jobs=1):
     ident, unit, kind, location, operator, old, new, test = row
     file, number = location.split(":")
     copy = WORK / ident
@@ -84,7 +80,7 @@ def run_row(row):
     lines[index] = lines[index].replace(code.strip(), new, 1)
     path.write_text("".join(lines))
     if test.startswith("equivalent:"):
-        return prove_row(row, path, lines)
+        return prove_row(row, copy, eqy_jobs)
 
     lists = [copy / name for name in UNIT_TESTS[unit] if (copy / name).exists()]
     if not lists:
@@ -104,15 +100,57 @@ def run_row(row):
     return ident, "survived", ""
 
 
+def read_rows():
+    lines = TABLE.read_text().splitlines() if TABLE.exists() else []
+    lines = [line for line in lines if line.strip() and not line.startswith("#")]
+    return [line.split("\t") for line in lines[1:]]
+
+
+def check_rows(rows):
+    """Prints where the old text of each row stands in the RTL now."""
+    moved = gone = 0
+    for row in rows:
+        file, number = row[3].split(":")
+        path = ROOT / file
+        lines = path.read_text().splitlines() if path.exists() else []
+        index = int(number) - 1
+        if index < len(lines) and lines[index].strip() == row[5]:
+            print(f"{row[0]} at {row[3]}")
+            continue
+        # Same file first, then the other files of the unit, nearest line first
+        found = []
+        for other in [path] + sorted(set(path.parent.glob("*.sv")) - {path}):
+            if not other.exists() or other.name.endswith("_chk.sv"):
+                continue
+            hits = [n for n, text in enumerate(other.read_text().splitlines(), 1) if text.strip() == row[5]]
+            hits.sort(key=lambda n: abs(n - int(number)))
+            found += [f"{other.relative_to(ROOT)}:{n}" for n in hits]
+            if found:
+                break
+        if found:
+            moved += 1
+            print(f"{row[0]} moved from {row[3]} to {found[0]}"
+                  + (f" (also matches {', '.join(found[1:])})" if len(found) > 1 else ""))
+        else:
+            gone += 1
+            print(f"{row[0]} gone from {row[3]}: {row[5]}")
+    print(f"mutants: {len(rows) - moved - gone} rows in place, {moved} moved, {gone} gone")
+    return 0 if moved == gone == 0 else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=4)
     parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
+    parser.add_argument("--eqy-jobs", type=int, default=2, help="parallel partitions of one eqy proof")
+    parser.add_argument("--check", action="store_true", help="only look up each row's old text in the RTL")
     args = parser.parse_args()
+    if args.check:
+        return check_rows(read_rows())
 
     units = {line.split()[0] for line in UNITS.read_text().splitlines()
              if line.strip() and not line.startswith("#")} if UNITS.exists() else set()
-    rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:]] if TABLE.exists() else []
+    rows = read_rows()
     rows = [row for row in rows if row[1] in units and (not args.only or row[0] in args.only)]
     if not rows:
         print("mutants: no unit has joined the mutant run")
@@ -121,7 +159,7 @@ def main():
 
     killed = survived = listed = other = 0
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict((ident, (status, test)) for ident, status, test in pool.map(run_row, rows))
+        results = dict((ident, (status, test)) for ident, status, test in pool.map(lambda row: run_row(row, args.eqy_jobs), rows))
     for row in rows:
         status, test = results[row[0]]
         waived = row[7].startswith("waived:")
