@@ -258,13 +258,14 @@ bank it needs and interpolates. A fill beat takes its bank for the cycle.
 A pixel needs at most four fills and 16 beats. At one beat per clock of fill
 bandwidth and a fill round trip under 128 cycles, which 32 outstanding fills
 then cover, the first pass takes at most 17 cycles per pixel: 16 beats and one
-retire slot. Measured at 100-cycle fill latency, the table below lists the
-first-pass cycles per pixel of the warp unit on the coarse flow that the
-bit-exact model computes for two scenes at 1280x800 (``make perf``, tests
-``warp_flow_perf_rotate_4deg`` and ``warp_flow_noise``), and on random flow
-over a band of 16 or 64 rows in a 640x48 frame at level 0 and a 320x48 frame
-at level 1 (``make test``, tests ``warp_rough_cycles``,
-``warp_level1_rough_cycles`` and ``warp_rough_wide_cycles``).
+retire slot. The table below lists the measured first-pass cycles per pixel
+of the warp unit at 100-cycle fill latency. The first two rows use the coarse
+flow that the bit-exact model computes for two scenes at 1280x800
+(``make perf``, tests ``warp_flow_perf_rotate_4deg`` and
+``warp_flow_perf_noise_pair``). The last two use random flow over a band of 16
+or 64 rows in a 640x48 frame at level 0 and a 320x48 frame at level 1
+(``make test``, tests ``warp_rough_cycles``, ``warp_level1_rough_cycles`` and
+``warp_rough_wide_cycles``).
 
 ==========================  =======  =======  =======
 Flow                        Level 0  Level 1  Level 2

@@ -117,7 +117,7 @@ module sgof_warp_chk
 
   always_comb begin
     for (int line = 0; line < int'(Lines); line++) begin
-      push_line[line] = int'(((line % 2) == 0 ? req.xa : req.xb) >> LineShift);
+      push_line[line] = ((line % 2) == 0) ? int'(req.xa) / 64 : int'(req.xb) / 64;
     end
   end
 
