@@ -19,7 +19,7 @@ BUILDS := 1280:8:3 320:2:1 1920:4:4 320:4:2
 # casts mark every width change at a parameterized boundary.
 SLANG_WAIVERS := -Wno-case-redundant-default -Wno-useless-cast
 
-.PHONY: all lint test perf elab mutants formal synth pnr format clean
+.PHONY: all lint test perf elab coverage mutants formal synth pnr format clean
 
 all: lint test elab
 
@@ -60,6 +60,12 @@ elab:
 	    || { tail -40 build/elab_$${width}_$${stages}_$${levels}.log; exit 1; }; \
 	done
 	@echo "elab: passed"
+
+# -----------------------------------------------------------------------------
+# Coverage
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py -j $(JOBS) --opt=-O0 $(UNIT_LISTS) $(TOP_LIST)
 
 # -----------------------------------------------------------------------------
 # Mutants

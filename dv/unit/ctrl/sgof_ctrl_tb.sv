@@ -1955,7 +1955,7 @@ module sgof_ctrl_tb
     err_kind       = DmaErrNone;
     err_addr       = 0;
     next_tag       = 16'h0100;
-    watchdog_limit = 2_000_000;
+    watchdog_limit = 50_000;
 
     if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "plain";
@@ -1981,6 +1981,7 @@ module sgof_ctrl_tb
     wait (test_finished);
 
     wait_quiet();
+    $display("cycles: %0d of %0d", cyc, watchdog_limit);
     $display("TB PASS");
     $finish;
   end

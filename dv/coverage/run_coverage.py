@@ -1,0 +1,393 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_coverage.py : line, branch and cover-point coverage of the test suite
+# =============================================================================
+"""Runs the simulation tests of the given lists on coverage builds and checks
+line coverage, branch-arm coverage and the cover points of dv/coverage.
+
+Only the shipped RTL counts: the files that rtl/sgof.f names, less the
+checkers. Points of excluded source lines are listed in exclusions.txt with
+their reasons. The run ends with `coverage: N passed, M failed`, counting
+the two threshold checks, every cover point and the test runs.
+"""
+
+import argparse
+import collections
+import concurrent.futures as futures
+import hashlib
+import os
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
+COVER_DIR = ROOT / "dv/coverage"
+COVER_FILES = [COVER_DIR / "sgof_cover.sv", COVER_DIR / "sgof_cover_burst.sv"]
+EXCLUSIONS = COVER_DIR / "exclusions.txt"
+
+LINE_TARGET = 90.0
+BRANCH_TARGET = 90.0
+
+# Comments of Verilator 5.052 coverage points. A line point is a statement
+# block or one arm of an if, else or case. A branch point is an arm of a
+# conditional operator or of an if without an else.
+LINE_BLOCK = {"block"}
+LINE_ARMS = {"if", "elsif", "else", "case"}
+BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
+
+
+# -----------------------------------------------------------------------------
+# File lists
+# -----------------------------------------------------------------------------
+def read_file_list(path, seen=None):
+    files = []
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f"):
+            files += read_file_list(ROOT / line[2:].strip())
+        elif not line.startswith(("+", "-")):
+            files.append(line)
+    return files
+
+
+def rtl_digest():
+    digest = hashlib.sha1()
+    for path in sorted((ROOT / "rtl").rglob("*")):
+        if path.is_file():
+            digest.update(str(path.relative_to(ROOT)).encode() + path.read_bytes())
+    return digest.hexdigest()
+
+
+def shipped_files():
+    return sorted(name for name in read_file_list(ROOT / "rtl/sgof.f")
+                  if name.startswith("rtl/") and not name.endswith("_chk.sv"))
+
+
+# -----------------------------------------------------------------------------
+# Builds and runs
+# -----------------------------------------------------------------------------
+def coverage_key(test, opt):
+    text = " ".join([str(test["folder"]), test["top"], opt, "coverage"] + sorted(test["params"]))
+    digest = hashlib.sha1(text.encode()).hexdigest()[:10]
+    return f"{test['folder'].name}_{test['top']}_{digest}"
+
+
+def build(key, test, jobs, opt):
+    out = run_tests.BUILD / "sim" / key
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    sources = read_file_list(test["folder"] / "files.f")
+    # The cover modules bind into the top level and its burst walkers
+    covers = [str(path) for path in COVER_FILES] if "rtl/top/sgof_top.sv" in sources else []
+    cmd = [
+        "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+        "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",
+        "--coverage-line", "--coverage-user",
+        "--top-module", test["top"], "-Mdir", str(out / "obj"), "-o", "sim",
+        "--build-jobs", str(jobs), "-CFLAGS", opt,
+        "-f", str(test["folder"] / "files.f"),
+    ] + covers + test["params"]
+    start = time.time()
+    result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    log.write_text(" ".join(cmd) + "\n" + result.stdout)
+    ok = result.returncode == 0 and (out / "obj" / "sim").exists()
+    return key, ok, time.time() - start, log
+
+
+def run(test, key, timeout):
+    data = run_tests.BUILD / "run" / test["name"] / "coverage.dat"
+    data.unlink(missing_ok=True)
+    # The endpoint-error step reads no RTL, so the coverage run leaves it out
+    name, ok, seconds, log, reason = run_tests.run(dict(test, post=None), key, timeout)
+    if ok and not data.exists():
+        ok, reason = False, "no coverage data written"
+    return name, ok, seconds, log, reason, data
+
+
+# -----------------------------------------------------------------------------
+# Coverage data
+# -----------------------------------------------------------------------------
+class ParseError(Exception):
+    pass
+
+
+def parse_data(path):
+    """Yields (fields, count) for every point of a Verilator coverage file."""
+    lines = path.read_text().splitlines()
+    if not lines or not lines[0].startswith("# SystemC::Coverage"):
+        raise ParseError(f"{path}: not a Verilator coverage file")
+    for number, line in enumerate(lines[1:], 2):
+        if not line.startswith("C '") or line.count("'") != 2:
+            raise ParseError(f"{path}:{number}: cannot parse {line[:80]!r}")
+        _, key, count = line.split("'")
+        fields = {}
+        for item in key.split("\x01")[1:]:
+            if "\x02" not in item:
+                raise ParseError(f"{path}:{number}: field without a value")
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+        for name in ("f", "l", "t", "o"):
+            if name not in fields:
+                raise ParseError(f"{path}:{number}: point without field {name}")
+        try:
+            yield fields, int(count.strip())
+        except ValueError as error:
+            raise ParseError(f"{path}:{number}: count {count!r}") from error
+
+
+def read_exclusions():
+    rows = []
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        if not line.strip() or line.startswith("#"):
+            continue
+        parts = [part.strip() for part in line.split("|")]
+        if len(parts) != 3 or not all(parts):
+            raise ParseError(f"{EXCLUSIONS.name}:{number}: want `file | source line | reason`")
+        rows.append({"file": parts[0], "text": parts[1], "reason": parts[2], "used": 0})
+    return rows
+
+
+def source_line(cache, file, number):
+    if file not in cache:
+        cache[file] = (ROOT / file).read_text().splitlines()
+    lines = cache[file]
+    return lines[number - 1].strip() if 0 < number <= len(lines) else None
+
+
+def cover_names():
+    names = []
+    for path in COVER_FILES:
+        code = re.sub(r"//.*", "", path.read_text())
+        names += re.findall(r"(\w+)\s*:\s*cover\s+property", code)
+    if not names:
+        raise ParseError("no cover property found in dv/coverage")
+    return names
+
+
+def analyse(merged, report):
+    shipped = set(shipped_files())
+    exclusions = read_exclusions()
+    texts = {}
+    line_hits = collections.defaultdict(int)
+    arms = collections.defaultdict(int)
+    covers = collections.defaultdict(int)
+    excluded_points = 0
+
+    for fields, count in parse_data(merged):
+        file = os.path.relpath(os.path.join(ROOT, fields["f"]), ROOT)
+        kind, comment = fields["t"], fields["o"]
+        if pathlib.Path(ROOT / file).resolve().parent == COVER_DIR:
+            if kind != "user":
+                continue
+            covers[comment] += count
+            continue
+        if file not in shipped:
+            continue
+        number = int(fields["l"])
+        text = source_line(texts, file, number)
+        if text is None:
+            raise ParseError(f"{file}:{number}: point past the end of the file")
+        rule = next((row for row in exclusions if row["file"] == file and row["text"] == text), None)
+        if rule is not None:
+            rule["used"] += 1
+            excluded_points += 1
+            continue
+        column = fields.get("n", "")
+        if kind == "line" and comment in LINE_BLOCK | LINE_ARMS:
+            if comment in LINE_ARMS:
+                arms[(file, number, column, kind, comment)] += count
+            spans = fields.get("S", str(number))
+            for span in spans.split(","):
+                low, _, high = span.partition("-")
+                for line in range(int(low), int(high or low) + 1):
+                    line_hits[(file, line)] += count
+        elif kind == "branch" and comment in BRANCH_ARMS:
+            arms[(file, number, column, kind, comment)] += count
+        elif kind == "user":
+            raise ParseError(f"{file}:{number}: cover point {comment} outside dv/coverage")
+        else:
+            raise ParseError(f"{file}:{number}: unknown point type {kind} comment {comment}")
+
+    # Points on excluded lines may also be named by a block span
+    for rule in exclusions:
+        for key in [key for key in line_hits if key[0] == rule["file"]]:
+            if source_line(texts, key[0], key[1]) == rule["text"]:
+                del line_hits[key]
+
+    per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
+    for (file, _), count in line_hits.items():
+        per_file[file][0] += 1
+        per_file[file][1] += count > 0
+    for (file, *_), count in arms.items():
+        per_file[file][2] += 1
+        per_file[file][3] += count > 0
+
+    lines_total = sum(row[0] for row in per_file.values())
+    lines_hit = sum(row[1] for row in per_file.values())
+    arms_total = sum(row[2] for row in per_file.values())
+    arms_hit = sum(row[3] for row in per_file.values())
+
+    with report.open("w") as handle:
+        handle.write(f"{'file':40s} {'lines':>14s} {'branch arms':>14s}\n")
+        for file in sorted(per_file):
+            total, hit, arm_total, arm_hit = per_file[file]
+            handle.write(f"{file:40s} {hit:6d}/{total:<7d} {arm_hit:6d}/{arm_total:<7d}\n")
+        handle.write("\nLines never run\n")
+        for (file, line), count in sorted(line_hits.items()):
+            if count == 0:
+                handle.write(f"{file}:{line}: {source_line(texts, file, line)}\n")
+        handle.write("\nBranch arms never taken\n")
+        for (file, line, column, kind, comment), count in sorted(arms.items()):
+            if count == 0:
+                handle.write(f"{file}:{line}:{column} {kind} {comment}: {source_line(texts, file, line)}\n")
+        handle.write("\nCover points\n")
+        for name in sorted(covers):
+            handle.write(f"{name:40s} {covers[name]}\n")
+
+    # Packages and interfaces hold no statements
+    modules = {file for file in shipped
+               if any(line.startswith("module ") for line in (ROOT / file).read_text().splitlines())}
+    missing_files = sorted(modules - set(per_file))
+    return {
+        "lines": (lines_hit, lines_total),
+        "arms": (arms_hit, arms_total),
+        "covers": covers,
+        "exclusions": exclusions,
+        "excluded_points": excluded_points,
+        "missing_files": missing_files,
+    }
+
+
+# -----------------------------------------------------------------------------
+# Main
+# -----------------------------------------------------------------------------
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="+", type=pathlib.Path)
+    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("--opt", default="-O0")
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--filter", default="")
+    parser.add_argument("--analyse-only", action="store_true", help="reuse the merged data of the last run")
+    args = parser.parse_args()
+
+    run_tests.BUILD = run_tests.BUILD / "coverage"
+    out = run_tests.BUILD
+    out.mkdir(parents=True, exist_ok=True)
+    merged = out / "merged.dat"
+    start = time.time()
+    passed = failed = 0
+    checks = []
+
+    if not args.analyse_only:
+        # Builds of a changing tree would mix source versions in one report
+        digest = rtl_digest()
+        tests = []
+        for path in args.lists:
+            tests += [t for t in run_tests.parse_list(path.resolve()) if "top" in t and args.filter in t["name"]]
+        known = set()
+        known_file = ROOT / "dv/known_issues.txt"
+        if known_file.exists():
+            known = {line.split()[0] for line in known_file.read_text().splitlines()
+                     if line.strip() and not line.startswith("#")}
+
+        builds = {}
+        for test in tests:
+            builds.setdefault(coverage_key(test, args.opt), test)
+        failed_builds = set()
+        with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for key, ok, seconds, log in pool.map(lambda item: build(item[0], item[1], 1, args.opt),
+                                                  builds.items()):
+                print(f"build {'ok  ' if ok else 'FAIL'} {key} ({seconds:.0f} s)", flush=True)
+                if not ok:
+                    failed_builds.add(key)
+                    print(log.read_text()[-3000:])
+
+        data_files = []
+        test_failures = []
+        with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            jobs = []
+            for test in tests:
+                key = coverage_key(test, args.opt)
+                if key in failed_builds:
+                    test_failures.append(test["name"])
+                    print(f"FAIL {test['name']} (build failed)", flush=True)
+                    continue
+                jobs.append(pool.submit(run, test, key, args.timeout))
+            for job in futures.as_completed(jobs):
+                name, ok, seconds, log, reason, data = job.result()
+                if ok:
+                    data_files.append(data)
+                    print(f"pass {name} ({seconds:.0f} s)", flush=True)
+                elif name in known:
+                    print(f"FAIL {name} ({reason}, listed known issue, its data left out)", flush=True)
+                else:
+                    test_failures.append(name)
+                    print(f"FAIL {name} ({reason}) log {log}", flush=True)
+        checks.append(("test runs", not test_failures and bool(data_files),
+                       f"{len(data_files)} runs with data, {len(test_failures)} failed"))
+        checks.append(("unchanged RTL", digest == rtl_digest(), "rtl/ read at the start and at the end of the run"))
+
+        merged.unlink(missing_ok=True)
+        if data_files:
+            listing = out / "data_files.txt"
+            listing.write_text("\n".join(str(path) for path in sorted(data_files)) + "\n")
+            result = subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(p) for p in data_files],
+                                    stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+            (out / "merge.log").write_text(result.stdout)
+            if result.returncode != 0:
+                print(result.stdout[-2000:])
+
+    if not merged.exists():
+        checks.append(("merged data", False, "no merged coverage data"))
+    else:
+        annotate = out / "annotated"
+        shutil.rmtree(annotate, ignore_errors=True)
+        subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-min", "1",
+                        "--annotate-points", str(merged)], stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        try:
+            result = analyse(merged, out / "report.txt")
+        except (ParseError, OSError) as error:
+            checks.append(("coverage data", False, f"parse problem: {error}"))
+            result = None
+        if result is not None:
+            hit, total = result["lines"]
+            percent = 100.0 * hit / total if total else 0.0
+            checks.append(("lines", total > 0 and percent >= LINE_TARGET,
+                           f"{percent:.1f}% ({hit}/{total}), target {LINE_TARGET:.0f}%"))
+            hit, total = result["arms"]
+            percent = 100.0 * hit / total if total else 0.0
+            checks.append(("branch arms", total > 0 and percent >= BRANCH_TARGET,
+                           f"{percent:.1f}% ({hit}/{total}), target {BRANCH_TARGET:.0f}%"))
+            for rule in result["exclusions"]:
+                if rule["used"] == 0:
+                    checks.append((f"exclusion {rule['file']}", False,
+                                   f"matches no point: {rule['text']}"))
+            for file in result["missing_files"]:
+                checks.append((f"file {file}", False, "no coverage point from any run"))
+            for name in cover_names():
+                count = result["covers"].get(name)
+                checks.append((f"cover {name}", bool(count),
+                               "not compiled into any run" if count is None else f"hit {count} times"))
+            print(f"coverage: {result['excluded_points']} points on "
+                  f"{sum(1 for rule in result['exclusions'] if rule['used'])} excluded lines left out")
+
+    for name, ok, text in checks:
+        print(f"{'pass' if ok else 'FAIL'} {name}: {text}")
+        passed += ok
+        failed += not ok
+    print(f"coverage: report {out / 'report.txt'}, run time {time.time() - start:.0f} s")
+    print(f"coverage: {passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
