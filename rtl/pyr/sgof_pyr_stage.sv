@@ -334,8 +334,7 @@ module sgof_pyr_stage
   // ---------------------------------------------------------------------------
   // P5: vertical sum, rounding and output FIFO
   // ---------------------------------------------------------------------------
-  // A frame input gives level 1 exactly, with no rounding. The weights sum to
-  // 256, so a rounded sample never exceeds the largest input sample.
+  // A frame input gives level 1 exactly, with no rounding
   logic                   p5_valid;
   logic    [FullSumW-1:0] outer_sum;
   logic    [FullSumW-1:0] inner_sum;

@@ -335,6 +335,20 @@ module sgof_pyr_tb
     @(posedge clk);
   endtask
 
+  // Between jobs the kind is PassNone and no start is sent
+  task automatic no_pass_check();
+    load_frame(width, height, seed ^ 32'h5a5a_0002);
+    pass.cfg.kind <= PassNone;
+    source_on     <= 1'b1;
+    check_quiet(64, "no pass");
+    if (source_taken != 0) begin
+      $fatal(1, "no pass: %0d input elements taken", source_taken);
+    end
+    source_on <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
   task automatic full_pass(int w, int h, int unsigned image_seed);
     bit finished;
     longint unsigned first_cycle;
@@ -479,10 +493,12 @@ module sgof_pyr_tb
     other_pass_check();
     if (flush_at >= 0) begin
       flush_pass(width, height, seed ^ 32'h00f1_0500);
+      no_pass_check();
     end
     for (int index = 0; index < passes; index++) begin
       if (index % 2 == 0) full_pass(width, height, seed + 32'(index));
       else full_pass(width2, height2, seed + 32'(index));
+      no_pass_check();
     end
     other_pass_check();
 
