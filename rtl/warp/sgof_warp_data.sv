@@ -30,7 +30,7 @@ module sgof_warp_data
     output warp_sample_t                 out_sample_o
 );
 
-  localparam int unsigned BankDepth = 1 << BankAddrW;
+  localparam int unsigned BankDepth = NumLines * Slots;  // line column in the top bits
   localparam int unsigned LatCountW = $clog2(LatDepth + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned PipeDepth = 5;
@@ -134,7 +134,7 @@ module sgof_warp_data
     assign bank_read[bank]  = (row_a || (head.yb_slot[0] == RowParity))
                            && (word_is_a || (word_b[0] == WordParity));
     assign bank_side[bank] = head.side[line];
-    assign bank_raddr[bank] = {slot_pair, word_place};
+    assign bank_raddr[bank] = {word_place[LineIdxW:1], slot_pair, word_place[0]};
 
     assign cache_write = bank_we_i && !bank_side_i && (bank_sel_i == BankSelW'(bank));
     assign side_write = bank_we_i && bank_side_i && (bank_sel_i == BankSelW'(bank));

@@ -187,8 +187,10 @@ module sgof_warp_fill
   // Response beats into the banks
   // ---------------------------------------------------------------------------
   // Beat b of a line fill is word 4 line + b, so its parity picks the bank
-  // and b / 2 the half of the line within that bank. A side fill writes its
-  // request's slot in the side bank of the row and word parity.
+  // and b / 2 the half of the line within that bank. The line column takes
+  // the top address bits, so the banks hold exactly the lines of MAX_WIDTH.
+  // A side fill writes its request's slot in the side bank of the row and
+  // word parity.
   logic       rsp_fire;
   logic [1:0] rsp_beat;
   logic       bank_last;
@@ -216,7 +218,7 @@ module sgof_warp_fill
   always_ff @(posedge clk_i) begin
     if (rsp_fire) begin
       bank_sel_o   <= {track_head.slot[0], track_head.word_parity ^ rsp_beat[0]};
-      bank_addr_o  <= {track_head.slot[SlotW-1:1], LineIdxW'(track_head.line), rsp_beat[1]};
+      bank_addr_o  <= {LineIdxW'(track_head.line), track_head.slot[SlotW-1:1], rsp_beat[1]};
       bank_side_o  <= track_head.side;
       side_addr_o  <= track_head.side_slot;
       bank_wdata_o <= rsp_data_i;
