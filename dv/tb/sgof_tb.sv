@@ -1038,9 +1038,10 @@ module sgof_tb;
     if ($test$plusargs("require_saturation")) expect_flow_property(1'b1);
     if ($test$plusargs("require_outside")) expect_flow_property(1'b0);
 
+    // the last run's memory is checked after its figures are printed
     for (int r = 0; r < repeats; r++) begin
       if (r > 0) poison_expected();
-      run_job($sformatf("job run %0d", r));
+      run_job($sformatf("job run %0d", r), r < repeats - 1);
       bytes = stats_bytes();
       $display("job run %0d: %0d cycles, %0d bus bytes, %0d.%02d bytes per level-0 pixel", r, cpl_cycles,
                bytes, bytes / (desc_width(desc) * desc_height(desc)),
@@ -1059,7 +1060,13 @@ module sgof_tb;
       $display("figure: %s %0d target none REPORTED", name, cpl_cycles);
     end
     if ($value$plusargs("bound_cycles=%s", name)) figure(name, cpl_cycles, small_row_bound(desc), 1);
+
+    if (expect_result == ResDone) begin
+      if (PYR_LEVELS > 1) compare_pyramid($sformatf("job run %0d", repeats - 1));
+      compare_expected($sformatf("job run %0d", repeats - 1));
+    end
     dump_flow("case");
+    if (figures_missed != 0) $fatal(1, "figure: %0d figures miss their targets", figures_missed);
   endtask
 
   // Stated rate for rows under 256 bytes: every row is one burst, and eight
@@ -1112,13 +1119,15 @@ module sgof_tb;
     return total;
   endfunction
 
-  // Every figure is an upper bound
+  // Every figure is an upper bound; a miss fails the test after the memory check
+  int unsigned figures_missed = 0;
+
   task automatic figure(string name, real value, real target, bit whole);
-    bit pass;
-    pass = value <= target;
-    if (whole) $display("figure: %s %0d target %0d %s", name, longint'(value), longint'(target), pass ? "PASS" : "FAIL");
-    else $display("figure: %s %0.2f target %0.2f %s", name, value, target, pass ? "PASS" : "FAIL");
-    if (!pass) $fatal(1, "figure %s misses its target", name);
+    string verdict;
+    verdict = value <= target ? "PASS" : "FAIL";
+    if (whole) $display("figure: %s %0d target %0d %s", name, longint'(value), longint'(target), verdict);
+    else $display("figure: %s %0.2f target %0.2f %s", name, value, target, verdict);
+    if (value > target) figures_missed++;
   endtask
 
   // Check that the expected flow really exercises what the test claims
