@@ -181,7 +181,19 @@ module sgof_ram_1r1w #(
       end
     end
 
-    assign rdata_o = read_data;
+    // A macro need not keep its output after the read cycle, so the wrapper
+    // holds the last read word itself to keep the flop model's contract.
+    logic             read_q;
+    logic [Width-1:0] held_q;
+
+    always_ff @(posedge clk_i) begin
+      read_q <= re_i;
+      if (read_q) begin
+        held_q <= read_data;
+      end
+    end
+
+    assign rdata_o = read_q ? read_data : held_q;
 
     for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
       localparam int unsigned Kind = plan_kind(Plan, bank);

@@ -77,6 +77,31 @@ module sgof_regs
     endcase
   end
 
+  // Response decode, taken in the setup phase. PADDR, PWRITE, PSTRB and PWDATA
+  // hold through the access phase, so PRDATA and PSLVERR can come from these
+  // registers and no path runs from an APB input to an APB output.
+  logic                setup;
+  logic                resp_in_map_q;
+  logic                resp_read_q;
+  logic                resp_push_q;
+  logic [RegAddrW-1:0] resp_offset_q;
+
+  assign setup = psel_i && !penable_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      resp_in_map_q <= 1'b0;
+      resp_read_q   <= 1'b0;
+      resp_push_q   <= 1'b0;
+      resp_offset_q <= '0;
+    end else if (setup) begin
+      resp_in_map_q <= in_map;
+      resp_read_q   <= !pwrite_i;
+      resp_push_q   <= pwrite_i && in_map && (offset == RegCtrl) && pstrb_i[0] && pwdata_i[CtrlPush];
+      resp_offset_q <= offset;
+    end
+  end
+
   function automatic logic [31:0] merge_bytes(input logic [31:0] old_value, input logic [31:0] new_value,
                                               input logic [3:0] strobes);
     logic [31:0] merged;
@@ -363,7 +388,7 @@ module sgof_regs
 
   always_comb begin
     read_value = '0;
-    case (offset)
+    case (resp_offset_q)
       RegId:          read_value = IdValue;
       RegConfig:      read_value = ConfigValue;
       RegStatus:      read_value = status_value;
@@ -390,7 +415,7 @@ module sgof_regs
     endcase
   end
 
-  assign prdata_o  = (read && in_map) ? read_value : '0;
-  assign pslverr_o = access && (!in_map || push_refused_hold || push_refused_full);
+  assign prdata_o  = (read && resp_read_q && resp_in_map_q) ? read_value : '0;
+  assign pslverr_o = access && (!resp_in_map_q || (resp_push_q && (hold_for_push || (queue_full && !job.take))));
 
 endmodule

@@ -2,7 +2,7 @@
 // sgof_gate_sp_model.sv : behavioral single-port macro core
 // =============================================================================
 
-// Read data changes only on an enabled read, as in the wrapper's flop array.
+// As the platform model: the old word on a write, X on an idle cycle
 module sgof_gate_sp_model #(
     parameter int unsigned Depth = 256,
     parameter int unsigned Width = 64,
@@ -22,9 +22,10 @@ module sgof_gate_sp_model #(
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 
