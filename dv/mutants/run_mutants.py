@@ -122,7 +122,8 @@ def check_rows(rows):
         for other in [path] + sorted(set(path.parent.glob("*.sv")) - {path}):
             if not other.exists() or other.name.endswith("_chk.sv"):
                 continue
-            hits = [n for n, text in enumerate(other.read_text().splitlines(), 1) if text.strip() == row[5]]
+            hits = [n for n, text in enumerate(other.read_text().splitlines(), 1)
+                    if " ".join(text.split()) == " ".join(row[5].split())]
             hits.sort(key=lambda n: abs(n - int(number)))
             found += [f"{other.relative_to(ROOT)}:{n}" for n in hits]
             if found:
