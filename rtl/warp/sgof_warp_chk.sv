@@ -73,16 +73,16 @@ module sgof_warp_chk
   // ===========================================================================
   // A set holds row content_row once the last beat of its line fill has been
   // written, one cycle after the beat arrives on the port.
-  logic                    content_valid  [    Slots] [NumLines];
-  logic        [ DimW-1:0] content_row    [    Slots] [NumLines];
-  int unsigned             users          [    Slots] [NumLines];
+  logic                    content_valid   [    Slots] [NumLines];
+  logic        [ DimW-1:0] content_row     [    Slots] [NumLines];
+  int unsigned             users           [    Slots] [NumLines];
 
   // Fills issued by the tag stage, in port order
-  logic                    fill_ring_side [RingDepth];
-  logic        [SlotW-1:0] fill_ring_slot [RingDepth];
-  int unsigned             fill_ring_line [RingDepth];
-  logic        [ DimW-1:0] fill_ring_row  [RingDepth];
-  logic        [      2:0] fill_ring_beats[RingDepth];
+  logic                    fill_ring_side  [RingDepth];
+  logic        [SlotW-1:0] fill_ring_slot  [RingDepth];
+  int unsigned             fill_ring_line  [RingDepth];
+  logic        [ DimW-1:0] fill_ring_row   [RingDepth];
+  logic        [      2:0] fill_ring_beats [RingDepth];
   int unsigned             fill_head;
   int unsigned             fill_tail;
   int unsigned             rsp_beat;
@@ -93,12 +93,15 @@ module sgof_warp_chk
   logic        [ DimW-1:0] done_row;
 
   // Requests between the tag stage and the banks
-  logic        [Lines-1:0] ring_cached    [RingDepth];
-  logic        [SlotW-1:0] ring_slot      [RingDepth] [   Lines];
-  int unsigned             ring_line      [RingDepth] [   Lines];
-  logic        [ DimW-1:0] ring_row       [RingDepth] [   Lines];
+  logic        [Lines-1:0] ring_cached     [RingDepth];
+  logic        [SlotW-1:0] ring_slot       [RingDepth] [   Lines];
+  int unsigned             ring_line       [RingDepth] [   Lines];
+  logic        [ DimW-1:0] ring_row        [RingDepth] [   Lines];
+  int unsigned             ring_fills      [RingDepth];
   int unsigned             req_head;
   int unsigned             req_tail;
+  int unsigned             fills_written;
+  logic                    written_pending;
 
   logic                    coarse_fire;
   logic                    rsp_fire;
@@ -123,15 +126,17 @@ module sgof_warp_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || pass_start || pass_flush) begin
-      content_valid <= '{default: '0};
-      users         <= '{default: 0};
-      fill_head     <= 0;
-      fill_tail     <= 0;
-      rsp_beat      <= 0;
-      port_fills    <= 0;
-      done_pending  <= 1'b0;
-      req_head      <= 0;
-      req_tail      <= 0;
+      content_valid   <= '{default: '0};
+      users           <= '{default: 0};
+      fill_head       <= 0;
+      fill_tail       <= 0;
+      rsp_beat        <= 0;
+      port_fills      <= 0;
+      done_pending    <= 1'b0;
+      req_head        <= 0;
+      req_tail        <= 0;
+      fills_written   <= 0;
+      written_pending <= 1'b0;
     end else begin
       // Fill issue and completion
       if (fill_push) begin
@@ -142,8 +147,10 @@ module sgof_warp_chk
         fill_ring_beats[fill_tail%RingDepth] <= fill_entry.beats;
         fill_tail                            <= fill_tail + 1;
       end
-      port_fills   <= port_fills + int'(fill_fire) - int'(rsp_fire && fill_rsp_last);
+      port_fills <= port_fills + int'(fill_fire) - int'(rsp_fire && fill_rsp_last);
       done_pending <= rsp_fire && fill_rsp_last && !fill_ring_side[fill_head%RingDepth];
+      written_pending <= rsp_fire && fill_rsp_last;
+      fills_written <= fills_written + int'(written_pending);
       if (rsp_fire) begin
         done_slot <= fill_ring_slot[fill_head%RingDepth];
         done_line <= fill_ring_line[fill_head%RingDepth];
@@ -189,6 +196,7 @@ module sgof_warp_chk
       end
       if (req_push) begin
         ring_cached[req_tail%RingDepth] <= req.cached;
+        ring_fills[req_tail%RingDepth]  <= fill_tail + int'(fill_push);
         for (int tap = 0; tap < int'(Lines); tap++) begin
           ring_slot[req_tail%RingDepth][tap] <= req_row[tap][SlotW-1:0];
           ring_line[req_tail%RingDepth][tap] <= push_line[tap];
@@ -297,6 +305,11 @@ module sgof_warp_chk
   // Cache ordering
   a_retire_after_fills :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> retire_lines_held);
+
+  // Side words, like line fills, are written before the request reads them
+  a_retire_after_own_fills :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire |-> fills_written >= ring_fills[req_head%RingDepth]);
 
   a_replace_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
