@@ -5,21 +5,21 @@
 module sgof_cover
   import sgof_pkg::*;
 (
-    input logic       clk_i,
-    input logic       rst_ni,
-    input logic       pass_start,
-    input pass_kind_e pass_kind,
-    input logic [3:0] active_stages,
-    input logic       cpl_valid,
-    input result_e    cpl_result,
-    input logic       queue_full,
-    input logic       cpl_ready,
-    input logic       fill_hit,
-    input logic       fill_miss,
-    input logic       fill_conflict,
-    input logic       r_error,
-    input logic       b_error,
-    input logic       window_error
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic             pass_start,
+    input pass_kind_e       pass_kind,
+    input logic       [3:0] active_stages,
+    input logic             cpl_valid,
+    input result_e          cpl_result,
+    input logic             queue_full,
+    input logic             cpl_ready,
+    input logic             fill_hit,
+    input logic             fill_miss,
+    input logic             fill_conflict,
+    input logic             r_error,
+    input logic             b_error,
+    input logic             window_error
 );
 
   logic iter_start;

@@ -17,8 +17,7 @@ module sgof_cover_burst
 
   // Burst cut by the cause of its length
   c_split_4k_boundary :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-      sizing && (to_boundary < to_row_end));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sizing && (to_boundary < to_row_end));
 
   c_split_row_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
