@@ -704,6 +704,16 @@ not bear out, are listed below.
        pyramid buffers. Without an 8 px border the maximum is 0.06 to 0.13 px.
        The figures over the whole frame and without the border are printed
        by ``model_accuracy`` in ``make test``.
+   * - ``cycles_64x64_three_levels``
+     - The 64x64 three-level job with 16 iterations took 19,969 cycles at a
+       read latency of 100 against the bound of 19,131 cycles of section 5.3,
+       4 % over. The bound gives each pass two read latencies, two write
+       latencies and 64 cycles to start and drain, and no term for the
+       pipeline latency of the chain, which the Sungrebe-OF
+       Microarchitecture, section 3.2, puts at about 170 cycles with eight
+       stages. Either the rate for rows under 256 bytes needs that term, or
+       the passes are slower than the DMA rules allow. The datasheet does not
+       yet state the rate.
 
 8 Formal proofs
 ===============
