@@ -604,7 +604,7 @@ passing simulation, and the test fails if the script fails or is missing.
    * - Cycle count for rows under 256 bytes
      - 64x64, three levels, 16 iterations, 100-cycle read latency, against
        the bound of section 5.3
-     - ``cycles_64x64_three_levels``
+     - ``cycles_64x64_three_levels``, known issue (section 7)
    * - Cycle and traffic targets
      - ``perf_translate``, the four fixed accuracy scenes,
        ``perf_rotate_4deg`` and ``perf_noise_pair`` at 1280x800, three
