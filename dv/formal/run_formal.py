@@ -4,12 +4,14 @@
 # =============================================================================
 """Runs every task of sgof_iter.sby and the simulation list tests.txt.
 
-A proof passes only when SymbiYosys ends with PASS. FAIL, UNKNOWN, ERROR, a
-time-out or a missing status counts as a failure.
+A proof or cover task passes only when SymbiYosys ends with PASS. FAIL,
+UNKNOWN (an induction that did not close), ERROR, a time-out or a missing
+status counts as a failure.
 """
 
 import argparse
 import concurrent.futures as futures
+import os
 import pathlib
 import re
 import subprocess
@@ -18,7 +20,7 @@ import time
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
-BUILD = ROOT / "build" / "formal"
+BUILD = pathlib.Path(os.environ.get("SGOF_BUILD", ROOT / "build")).resolve() / "formal"
 SBY_FILE = HERE / "sgof_iter.sby"
 SIM_LIST = HERE / "tests.txt"
 
@@ -50,7 +52,7 @@ def prove(task, timeout):
     found = re.findall(r"DONE \((\w+), rc=\d+\)", output)
     status = found[-1] if found else "NO STATUS"
 
-    # abc bmc3 traces do not always convert, and sby then ends in ERROR
+    # An engine that reports a failure fails the task whatever the final status
     if re.search(r"engine_\d+ \([^)]*\) returned FAIL", output):
         status = "FAIL"
     return task, status, time.time() - start, output
@@ -77,6 +79,7 @@ def main():
     args = parser.parse_args()
 
     passed, failed = 0, 0
+    begin = time.time()
 
     # Property simulations
     if not args.no_sim:
@@ -97,9 +100,12 @@ def main():
                 print(f"proof pass {task} ({seconds:.0f} s)", flush=True)
             else:
                 failed += 1
-                print(f"proof FAIL {task} ({status}, {seconds:.0f} s) log build/formal/{task}.log", flush=True)
+                print(f"proof FAIL {task} ({status}, {seconds:.0f} s) log {BUILD / task}.log", flush=True)
                 print("\n".join(line for line in output.splitlines() if "Assert failed" in line
                                 or "summary" in line or "ERROR" in line)[-3000:])
+
+    total = time.time() - begin
+    print(f"formal: run time {total // 60:.0f} min {total % 60:.0f} s")
 
     if not tasks:
         failed += 1

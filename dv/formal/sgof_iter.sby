@@ -1,33 +1,35 @@
 # =============================================================================
-# sgof_iter.sby : sgof_iter proofs, NUM_STAGES 2, 16-pixel rows
+# sgof_iter.sby : sgof_iter proofs, NUM_STAGES 2, 16 x 3 frame
 # =============================================================================
 
 [tasks]
-order_bmc  order bmc
-window_bmc window bmc
-order_pdr  order pdr
-window_pdr window pdr
+order_prove  order prove
+window_prove window prove
+order_cover  order cover
 
 [options]
-bmc: mode bmc
-order_bmc: depth 48
-window_bmc: depth 24
-pdr: mode prove
-pdr: timeout 300
+prove: mode prove
+prove: depth 2
+cover: mode cover
+cover: depth 128
 
 [engines]
-bmc: abc bmc3
-pdr: abc pdr
+prove: smtbmc yices
+cover: smtbmc yices
 
 [script]
-order:  read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_formal_top.sv sgof_iter_order_prop.sv
-window: read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_formal_top.sv sgof_iter_window_prop.sv
+order:  read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 -G RECORD_TAGS=1 -G FLOW_TAGS=0 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_stage_inv.sv sgof_iter_formal_top.sv sgof_iter_order_prop.sv
+window: read_slang --top sgof_iter_formal_top -G MAX_WIDTH=16 -G NUM_STAGES=2 -G RECORD_TAGS=0 -G FLOW_TAGS=1 sgof_pkg.sv sgof_pass_if.sv sgof_beat_if.sv sgof_stream_if.sv sgof_wr_if.sv sgof_ram_sp.sv sgof_beat_window.sv sgof_iter_delay.sv sgof_iter_stage.sv sgof_iter.sv sgof_iter_stage_inv.sv sgof_iter_formal_top.sv sgof_iter_window_prop.sv
 hierarchy -top sgof_iter_formal_top
 proc
 
 # Flow arithmetic replaced by free values
 cutpoint w:*u_stage.next_flow
 prep -top sgof_iter_formal_top
+
+# RAM words as registers, which the induction solver handles far faster
+memory_map -formal
+opt -fast
 
 [files]
 ../../rtl/pkg/sgof_pkg.sv
@@ -40,6 +42,7 @@ prep -top sgof_iter_formal_top
 ../../rtl/iter/sgof_iter_delay.sv
 ../../rtl/iter/sgof_iter_stage.sv
 ../../rtl/iter/sgof_iter.sv
+sgof_iter_stage_inv.sv
 sgof_iter_formal_top.sv
 sgof_iter_order_prop.sv
 sgof_iter_window_prop.sv

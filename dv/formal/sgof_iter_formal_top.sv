@@ -5,11 +5,13 @@
 module sgof_iter_formal_top
   import sgof_pkg::*;
 #(
-    parameter int unsigned MAX_WIDTH    = 16,
-    parameter int unsigned NUM_STAGES   = 2,
-    parameter int unsigned FRAME_WIDTH  = 16,
-    parameter int unsigned FRAME_HEIGHT = 4,
-    parameter int unsigned DRAIN        = 96
+    parameter int unsigned MAX_WIDTH     = 16,
+    parameter int unsigned NUM_STAGES    = 2,
+    parameter int unsigned FRAME_WIDTH   = 16,
+    parameter int unsigned FRAME_HEIGHT  = 3,
+    parameter int unsigned STAGE_LATENCY = 19,
+    parameter bit          RECORD_TAGS   = 1'b1,
+    parameter bit          FLOW_TAGS     = 1'b1
 ) (
     input logic clk_i,
 
@@ -30,8 +32,19 @@ module sgof_iter_formal_top
     input logic             rec_eof_i,
 
     input logic credit_ok_i,
-    input logic credit_ret_i
+    input logic credit_ret_i,
+
+    input logic [$clog2((FRAME_WIDTH + 1) * (FRAME_HEIGHT + NUM_STAGES) + 1)-1:0] watch_pick_i
 );
+
+  localparam int unsigned CountW = $clog2((FRAME_WIDTH + 1) * (FRAME_HEIGHT + NUM_STAGES) + 1);
+  localparam int unsigned StepCount = 17;  // record steps of sgof_iter_stage
+  localparam int unsigned QuietW = $clog2((FRAME_WIDTH + STAGE_LATENCY + 1) * NUM_STAGES + 3);
+
+  // The bound checkers size their counters for at most three rows
+  if (FRAME_HEIGHT > 3 || FRAME_WIDTH > MAX_WIDTH) begin : g_frame_check
+    $error("frame larger than the checker counters");
+  end
 
   // ---------------------------------------------------------------------------
   // Reset for the first cycle
@@ -95,60 +108,67 @@ module sgof_iter_formal_top
   // ---------------------------------------------------------------------------
   // Pass bookkeeping
   // ---------------------------------------------------------------------------
-  pass_cfg_t        cfg_q;
-  logic             busy_q;
-  logic      [11:0] beats_q;
-  logic      [11:0] flows_q;
-  logic      [11:0] records_q;
-  logic      [ 7:0] quiet_q;
-  logic      [11:0] pixels;
-  logic      [11:0] total_beats;
-  logic             first_busy;
-  logic             later_busy;
-  logic             flow_take;
-  logic             rec_take;
-  logic             sent_all;
-  logic             drained;
+  // A pass is open from its start until a flush or the next start. Its inputs
+  // are complete once stage 0 has taken all W*H + active * (W+1) beats, and it
+  // has drained active * STAGE_LATENCY + 1 cycles later, when W0 has its last
+  // word.
+  pass_cfg_t              cfg_q;
+  logic                   open_q;
+  logic                   busy;
+  logic      [CountW-1:0] chain_in_q;
+  logic      [CountW-1:0] flows_q;
+  logic      [CountW-1:0] records_q;
+  logic      [QuietW-1:0] quiet_q;
+  logic      [QuietW-1:0] drain;
+  logic      [CountW-1:0] pixels;
+  logic      [CountW-1:0] total_beats;
+  logic                   first_busy;
+  logic                   later_busy;
+  logic                   flow_take;
+  logic                   rec_take;
+  logic                   complete;
+  logic                   drained;
 
-  assign pixels      = 12'(FRAME_WIDTH * FRAME_HEIGHT);
-  assign total_beats = pixels + 12'(cfg_q.active_stages) * 12'(FRAME_WIDTH + 1);
-  assign first_busy  = busy_q && (cfg_q.kind == PassFirst);
-  assign later_busy  = busy_q && (cfg_q.kind == PassLater);
+  assign pixels      = CountW'(FRAME_WIDTH * FRAME_HEIGHT);
+  assign total_beats = pixels + CountW'(cfg_q.active_stages) * CountW'(FRAME_WIDTH + 1);
+  assign complete    = (chain_in_q == total_beats);
+  assign drain       = QuietW'(cfg_q.active_stages) * QuietW'(STAGE_LATENCY) + QuietW'(1);
+  assign drained     = complete && (quiet_q == drain);
+  assign busy        = open_q && !drained;
+  assign first_busy  = busy && (cfg_q.kind == PassFirst);
+  assign later_busy  = busy && (cfg_q.kind == PassLater);
   assign flow_take   = flow_valid_i && flow_in.ready;
   assign rec_take    = rec_valid_i && rec_in.ready;
-  assign sent_all    = first_busy ? (beats_q == total_beats) : (flows_q == pixels) && (records_q == pixels);
-  assign drained     = sent_all && (quiet_q == 8'(DRAIN));
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (!rst_ni) begin
+      cfg_q               <= '0;
+      cfg_q.active_stages <= 4'd1;
+    end else if (start_i) begin
       cfg_q <= cfg;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush_i) begin
-      busy_q <= 1'b0;
+      open_q <= 1'b0;
     end else if (start_i) begin
-      busy_q <= (cfg.kind == PassFirst) || (cfg.kind == PassLater);
-    end else if (drained) begin
-      busy_q <= 1'b0;
+      open_q <= (cfg.kind == PassFirst) || (cfg.kind == PassLater);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || start_i) begin
-      beats_q   <= '0;
-      flows_q   <= '0;
-      records_q <= '0;
-      quiet_q   <= '0;
+      chain_in_q <= '0;
+      flows_q    <= '0;
+      records_q  <= '0;
+      quiet_q    <= '0;
     end else begin
-      beats_q   <= beats_q + 12'(beat_valid_i && first_busy);
-      flows_q   <= flows_q + 12'(flow_take && later_busy);
-      records_q <= records_q + 12'(rec_take && later_busy);
-
-      // Later-pass pads wait for credit, so only cycles with credit count
-      if (sent_all && !drained && (first_busy || credit_ok_i)) begin
-        quiet_q <= quiet_q + 8'd1;
+      chain_in_q <= chain_in_q + CountW'(dut.stage_in_valid[0]);
+      flows_q    <= flows_q + CountW'(flow_take && later_busy);
+      records_q  <= records_q + CountW'(rec_take && later_busy);
+      if (complete && !drained) begin
+        quiet_q <= quiet_q + QuietW'(1);
       end
     end
   end
@@ -158,7 +178,7 @@ module sgof_iter_formal_top
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
-      assume (!start_i || !busy_q);
+      assume (!start_i || !busy);
       assume (!start_i || !flush_i);
       assume (start_i || (cfg == cfg_q));
       assume ((cfg.active_stages >= 4'd1) && (32'(cfg.active_stages) <= NUM_STAGES));
@@ -172,8 +192,8 @@ module sgof_iter_formal_top
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     if (cfg.kind == PassFirst) begin
-      assume (!beat_valid_i || (first_busy && !start_i && (beats_q < total_beats)));
-      assume (!beat_valid_i || (beat_i.pad == (beats_q >= pixels)));
+      assume (!beat_valid_i || (first_busy && !start_i && (chain_in_q < total_beats)));
+      assume (!beat_valid_i || (beat_i.pad == (chain_in_q >= pixels)));
     end
   end
 
@@ -201,6 +221,248 @@ module sgof_iter_formal_top
       assume (!flow_hold_q || (flow_valid_i && (flow_data_i == flow_data_q)));
       assume (!rec_hold_q || (rec_valid_i && (rec_data_i == rec_data_q)));
     end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watched pixel and tags
+  // ---------------------------------------------------------------------------
+  // The properties follow one pixel per pass, picked freely at the start. Its
+  // record has bit 0 set, every other record of the pass bit 0 clear. Its flow
+  // word has bit 0 of u set and bit 0 of v clear, every other word the
+  // reverse, both at the input and out of stage 0, whose arithmetic is cut.
+  logic [CountW-1:0] watch_q;
+  logic [CountW-1:0] stage0_real_q;
+  logic              first_pixel;
+  logic              first_watched;
+  logic              stage0_real;
+
+  assign first_pixel   = beat_valid_i && !beat_i.pad && (cfg.kind == PassFirst);
+  assign first_watched = (chain_in_q == watch_q);
+  assign stage0_real   = dut.stage_out_valid[0] && !dut.stage_out_beat[0].pad;
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      watch_q <= watch_pick_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_i) begin
+      stage0_real_q <= '0;
+    end else begin
+      stage0_real_q <= stage0_real_q + CountW'(stage0_real);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && RECORD_TAGS) begin
+      assume (!first_pixel || (beat_i.rec[0] == first_watched));
+      assume (!(rec_valid_i && (cfg.kind == PassLater)) || (rec_data_i[0] == (records_q == watch_q)));
+    end
+    if (rst_ni && FLOW_TAGS) begin
+      assume (!first_pixel || ((beat_i.flow.u[0] == first_watched) && (beat_i.flow.v[0] == !first_watched)));
+      assume (!(flow_valid_i && (cfg.kind == PassLater))
+              || ((flow_data_i[0] == (flows_q == watch_q)) && (flow_data_i[16] == (flows_q != watch_q))));
+      assume (!stage0_real || ((dut.stage_out_beat[0].flow.u[0] == (stage0_real_q == watch_q))
+                               && (dut.stage_out_beat[0].flow.v[0] == (stage0_real_q != watch_q))));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stage invariants
+  // ---------------------------------------------------------------------------
+  // The checkers bound in sgof_iter see cfg, which holds the next pass in a
+  // start cycle, so their pass state is checked outside start cycles
+  logic steady;
+
+  assign steady = open_q && !start_i;
+
+  logic [CountW-1:0] stage_beats   [NUM_STAGES];
+  logic [CountW-1:0] stage_out_all [NUM_STAGES];
+  logic [CountW-1:0] stage_out_real[NUM_STAGES];
+  logic [CountW-1:0] stage_windows [NUM_STAGES];
+  logic              stage_empty   [NUM_STAGES];
+
+  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
+
+    logic [127:0] rows_mem    [MAX_WIDTH/2];
+    logic [  1:0] rec_mem_tags[MAX_WIDTH/2];
+    logic         rec_tags    [  StepCount];
+
+    for (genvar address = 0; address < MAX_WIDTH / 2; address++) begin : g_address
+      assign rows_mem[address] = dut.g_stage[stage].u_stage.u_rows.u_ram.g_flops.mem[address];
+      assign rec_mem_tags[address] = {
+        dut.g_stage[stage].u_stage.u_records.u_ram.g_flops.mem[address][RecordW],
+        dut.g_stage[stage].u_stage.u_records.u_ram.g_flops.mem[address][0]
+      };
+    end
+
+    for (genvar step = 0; step < StepCount; step++) begin : g_step
+      assign rec_tags[step] = dut.g_stage[stage].u_stage.rec_q[step][0];
+    end
+
+    sgof_iter_stage_inv #(
+        .MAX_WIDTH (MAX_WIDTH),
+        .NUM_STAGES(NUM_STAGES),
+        .CountW    (CountW),
+        .RECORDS   (RECORD_TAGS),
+        .FLOWS     (FLOW_TAGS),
+        .Steps     (StepCount),
+        .DrainBase (stage * STAGE_LATENCY)
+    ) u_inv (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .clear(start_i || flush_i),
+        .open(open_q),
+        .complete(complete),
+        .quiet(8'(quiet_q)),
+        .width(CountW'(FRAME_WIDTH)),
+        .pixels(pixels),
+        .watch(watch_q),
+        .in_valid(dut.stage_in_valid[stage]),
+        .col_q(dut.g_stage[stage].u_stage.col_q),
+        .row_q(dut.g_stage[stage].u_stage.row_q),
+        .odd_beat_q(dut.g_stage[stage].u_stage.odd_beat_q),
+        .valid_b(dut.g_stage[stage].u_stage.valid_b),
+        .emit_b(dut.g_stage[stage].u_stage.emit_b),
+        .real_b(dut.g_stage[stage].u_stage.real_b),
+        .left_b(dut.g_stage[stage].u_stage.left_b),
+        .right_b(dut.g_stage[stage].u_stage.right_b),
+        .top_b(dut.g_stage[stage].u_stage.top_b),
+        .bottom_b(dut.g_stage[stage].u_stage.bottom_b),
+        .flow_b(dut.g_stage[stage].u_stage.flow_b),
+        .live_q(dut.g_stage[stage].u_stage.live_q),
+        .emit_q(dut.g_stage[stage].u_stage.emit_q),
+        .out_pad(dut.g_stage[stage].u_stage.out_beat_q.pad),
+        .rows_ptr_q(dut.g_stage[stage].u_stage.u_rows.ptr_q),
+        .rows_odd_q(dut.g_stage[stage].u_stage.u_rows.odd_beat_q),
+        .rows_pending_q(dut.g_stage[stage].u_stage.u_rows.read_pending_q),
+        .rows_item_prev_q(dut.g_stage[stage].u_stage.u_rows.item_prev_q),
+        .rows_word_q(dut.g_stage[stage].u_stage.u_rows.word_q),
+        .rows_rdata(dut.g_stage[stage].u_stage.u_rows.rdata),
+        .rows_prev_high_q(dut.g_stage[stage].u_stage.u_rows.prev_high_q),
+        .rows_mem(rows_mem),
+        .rec_ptr_q(dut.g_stage[stage].u_stage.u_records.ptr_q),
+        .rec_odd_q(dut.g_stage[stage].u_stage.u_records.odd_beat_q),
+        .rec_pending_q(dut.g_stage[stage].u_stage.u_records.read_pending_q),
+        .rec_item_prev_tag(dut.g_stage[stage].u_stage.u_records.item_prev_q[0]),
+        .rec_word_tags({
+          dut.g_stage[stage].u_stage.u_records.word_q[RecordW], dut.g_stage[stage].u_stage.u_records.word_q[0]
+        }),
+        .rec_rdata_tags({
+          dut.g_stage[stage].u_stage.u_records.rdata[RecordW], dut.g_stage[stage].u_stage.u_records.rdata[0]
+        }),
+        .rec_prev_high_tag(dut.g_stage[stage].u_stage.u_records.prev_high_q[0]),
+        .rec_mem_tags(rec_mem_tags),
+        .win_q(dut.g_stage[stage].u_stage.win_q),
+        .rec_tags(rec_tags),
+        .out_rec_tag(dut.g_stage[stage].u_stage.out_beat_q.rec[0]),
+        .beats_out(stage_beats[stage]),
+        .out_all(stage_out_all[stage]),
+        .out_real(stage_out_real[stage]),
+        .windows(stage_windows[stage]),
+        .empty(stage_empty[stage])
+    );
+
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chain invariants
+  // ---------------------------------------------------------------------------
+  // Stage s takes its last beat 19s - 1 cycles after the inputs are complete,
+  // so every valid bit of the stage has cleared 19s + 19 cycles after.
+  logic [QuietW-1:0] quiet_at[NUM_STAGES+1];
+
+  always_comb begin
+    for (int stage = 0; stage <= NUM_STAGES; stage++) begin
+      quiet_at[stage] = QuietW'(stage * STAGE_LATENCY);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (!open_q || (cfg_q.kind == PassFirst) || (cfg_q.kind == PassLater));
+      assert (!open_q || (stage_beats[0] == chain_in_q));
+      assert (!open_q || (stage0_real_q == stage_out_real[0]));
+      assert (!open_q || (chain_in_q <= total_beats));
+      assert (!complete || !open_q || (quiet_q <= drain));
+      assert (complete || !open_q || (quiet_q == '0));
+      assert ((cfg_q.active_stages >= 4'd1) && (32'(cfg_q.active_stages) <= NUM_STAGES));
+      assert (open_q || ((dut.head_state_q == 2'd0) && !dut.head_valid_q && !flow_out.valid));
+      assert (!open_q || (cfg_q.kind != PassFirst) || ((dut.head_state_q == 2'd0) && !dut.head_valid_q));
+      assert (!(open_q && complete && (cfg_q.kind == PassLater)) || ((dut.head_state_q == 2'd0) && !dut.head_valid_q));
+      assert (!(open_q && complete) || (quiet_q <= quiet_at[cfg_q.active_stages]) || !flow_out.valid);
+    end
+  end
+
+  // Later-pass head
+  logic              later_open;
+  logic [CountW-1:0] head_issued;
+  logic [CountW-1:0] head_position;
+  logic              head_watched;
+
+  assign later_open    = open_q && (cfg_q.kind == PassLater);
+  assign head_issued   = chain_in_q + CountW'(dut.head_valid_q);
+  assign head_position = CountW'(32'(dut.head_row_q) * FRAME_WIDTH + 32'(dut.head_col_q));
+  assign head_watched  = (chain_in_q == watch_q);
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && later_open) begin
+      assert (flows_q == records_q);
+      assert (dut.head_state_q != 2'd3);
+      if (dut.head_state_q == 2'd1) begin
+        assert (dut.head_col_q < DimW'(FRAME_WIDTH));
+        assert (dut.head_row_q < DimW'(FRAME_HEIGHT));
+        assert (dut.head_round_q == '0);
+        assert (head_position == records_q);
+        assert (head_issued == records_q);
+        assert (records_q < pixels);
+      end
+      if (dut.head_state_q == 2'd2) begin
+        assert (dut.head_col_q <= DimW'(FRAME_WIDTH));
+        assert (dut.head_round_q < cfg_q.active_stages);
+        assert (records_q == pixels);
+        assert (head_issued == pixels + CountW'(dut.head_round_q) * CountW'(FRAME_WIDTH + 1)
+                + CountW'(dut.head_col_q));
+      end
+      if (dut.head_state_q == 2'd0) begin
+        assert (head_issued == total_beats);
+        assert (records_q == pixels);
+      end
+      if (dut.head_valid_q) begin
+        assert (dut.head_beat_q.pad == (chain_in_q >= pixels));
+      end
+      if (dut.head_valid_q && !dut.head_beat_q.pad && RECORD_TAGS) begin
+        assert (dut.head_beat_q.rec[0] == head_watched);
+      end
+      if (dut.head_valid_q && !dut.head_beat_q.pad && FLOW_TAGS) begin
+        assert ((dut.head_beat_q.flow.u[0] == head_watched) && (dut.head_beat_q.flow.v[0] == !head_watched));
+      end
+    end
+  end
+
+  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_chain
+
+    logic active;
+
+    assign active = (cfg_q.active_stages > 4'(stage));
+
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        assert (open_q || stage_empty[stage]);
+        assert (!open_q || active || (stage_empty[stage] && (stage_beats[stage] == '0)));
+        assert (!(open_q && complete && (quiet_q >= quiet_at[stage+1])) || stage_empty[stage]);
+      end
+    end
+
+    if (stage > 0) begin : g_link
+      always_ff @(posedge clk_i) begin
+        if (rst_ni && open_q && active) begin
+          assert (stage_beats[stage] == stage_out_all[stage-1]);
+        end
+      end
+    end
+
   end
 
 endmodule

@@ -2,93 +2,74 @@
 // sgof_iter_window_prop.sv : formal check of each stage's neighbour window
 // =============================================================================
 
-// Each pass picks one watched pixel. The flow word that the upstream unit
-// produces for it is kept, and every window of the stage whose clamped 3x3
-// neighbourhood holds that pixel must show exactly that word there. The pick
-// is free, so the check holds for every pixel and every window position.
+// The harness picks one watched pixel per pass and tags its flow word (bit 0
+// of u set, bit 0 of v clear, every other word the reverse) at the input of
+// the stage array and out of every stage. Every window of a stage whose
+// clamped 3x3 neighbourhood holds that pixel must show its tags there. The
+// pick is free, so a window that shows a wrong, stale or swapped word fails
+// for some pick.
 module sgof_iter_window_prop
   import sgof_pkg::*;
 #(
+    parameter int unsigned MAX_WIDTH  = 16,
+    parameter int unsigned MAX_HEIGHT = 3,
     parameter int unsigned NUM_STAGES = DefaultNumStages
 ) (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input pass_cfg_t             cfg,
-    input logic                  pass_start,
-    input logic                  pass_flush,
-    input logic                  in_valid,
-    input beat_t                 in_beat,
-    input logic                  flow_in_valid,
-    input logic                  flow_in_ready,
-    input logic      [ElemW-1:0] flow_in_data,
-    input logic                  stage_out_valid[NUM_STAGES],
-    input beat_t                 stage_out_beat [NUM_STAGES]
+    input logic      clk_i,
+    input logic      rst_ni,
+    input pass_cfg_t cfg,
+    input logic      pass_start,
+    input logic      in_valid,
+    input beat_t     in_beat,
+    input logic      flow_in_valid,
+    input logic      flow_in_ready,
+    input logic      stage_out_valid[NUM_STAGES],
+    input beat_t     stage_out_beat [NUM_STAGES]
 );
 
-  (* anyseq *)logic [DimW-1:0] watch_x_pick;
-  (* anyseq *)logic [DimW-1:0] watch_y_pick;
+  localparam int unsigned CountW = $clog2((MAX_WIDTH + 1) * (MAX_HEIGHT + NUM_STAGES) + 1);
+  localparam int unsigned ColW = $clog2(MAX_WIDTH + 1);
+  localparam int unsigned RowW = $clog2(MAX_HEIGHT + 1);
 
-  logic            first_pass;
-  logic            later_pass;
-  logic [DimW-1:0] last_col;
-  logic [DimW-1:0] last_row;
-  logic [DimW-1:0] watch_x_q;
-  logic [DimW-1:0] watch_y_q;
-  logic            open_q;
+  logic              first_pass;
+  logic              later_pass;
+  logic              open;
+  logic [CountW-1:0] pixels;
+  logic [CountW-1:0] watch;
+  logic [  ColW-1:0] last_col;
+  logic [  RowW-1:0] last_row;
 
   assign first_pass = (cfg.kind == PassFirst);
   assign later_pass = (cfg.kind == PassLater);
-  assign last_col   = cfg.width - DimW'(1);
-  assign last_row   = cfg.height - DimW'(1);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || pass_flush) begin
-      open_q <= 1'b0;
-    end else if (pass_start) begin
-      open_q <= first_pass || later_pass;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pass_start) begin
-      watch_x_q <= watch_x_pick;
-      watch_y_q <= watch_y_pick;
-    end
-  end
+  assign open       = sgof_iter_formal_top.steady;
+  assign pixels     = sgof_iter_formal_top.pixels;
+  assign watch      = sgof_iter_formal_top.watch_q;
+  assign last_col   = ColW'(cfg.width - DimW'(1));
+  assign last_row   = RowW'(cfg.height - DimW'(1));
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
 
     // -------------------------------------------------------------------------
     // Upstream flow words
     // -------------------------------------------------------------------------
-    logic       made;
-    flow_word_t made_flow;
+    logic              made;
+    logic [CountW-1:0] made_q;
+    logic [CountW-1:0] made_expected;
 
     if (stage == 0) begin : g_head
       assign made = first_pass ? (in_valid && !in_beat.pad) : (later_pass && flow_in_valid && flow_in_ready);
-      assign made_flow = first_pass ? in_beat.flow : flow_word_t'(flow_in_data[FlowWordW-1:0]);
+      assign made_expected = later_pass ? sgof_iter_formal_top.flows_q
+          : (sgof_iter_formal_top.chain_in_q < pixels) ? sgof_iter_formal_top.chain_in_q : pixels;
     end else begin : g_chain
-      assign made      = stage_out_valid[stage-1] && !stage_out_beat[stage-1].pad;
-      assign made_flow = stage_out_beat[stage-1].flow;
+      assign made          = stage_out_valid[stage-1] && !stage_out_beat[stage-1].pad;
+      assign made_expected = sgof_iter_formal_top.stage_out_real[stage-1];
     end
-
-    logic       [DimW-1:0] made_x_q;
-    logic       [DimW-1:0] made_y_q;
-    logic                  kept_q;
-    flow_word_t            kept_flow_q;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || pass_start) begin
-        made_x_q <= '0;
-        made_y_q <= '0;
-        kept_q   <= 1'b0;
-      end else if (made) begin
-        made_x_q <= (made_x_q == last_col) ? '0 : made_x_q + DimW'(1);
-        made_y_q <= (made_x_q == last_col) ? made_y_q + DimW'(1) : made_y_q;
-        if ((made_x_q == watch_x_q) && (made_y_q == watch_y_q)) begin
-          kept_q      <= 1'b1;
-          kept_flow_q <= made_flow;
-        end
+        made_q <= '0;
+      end else begin
+        made_q <= made_q + CountW'(made);
       end
     end
 
@@ -120,47 +101,55 @@ module sgof_iter_window_prop
     assign window_v[2][1] = sgof_iter.g_stage[stage].u_stage.g_comp[1].south;
     assign window_v[2][2] = sgof_iter.g_stage[stage].u_stage.g_comp[1].south_east;
 
-    logic [DimW-1:0] center_x_q;
-    logic [DimW-1:0] center_y_q;
-    logic [DimW-1:0] column[3];
-    logic [DimW-1:0] row[3];
+    logic [ColW-1:0] center_x_q;
+    logic [RowW-1:0] center_y_q;
+    logic [ColW-1:0] column     [3];
+    logic [RowW-1:0] row        [3];
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || pass_start) begin
         center_x_q <= '0;
         center_y_q <= '0;
       end else if (live) begin
-        center_x_q <= (center_x_q == last_col) ? '0 : center_x_q + DimW'(1);
-        center_y_q <= (center_x_q == last_col) ? center_y_q + DimW'(1) : center_y_q;
+        center_x_q <= (center_x_q == last_col) ? '0 : center_x_q + ColW'(1);
+        center_y_q <= (center_x_q == last_col) ? center_y_q + RowW'(1) : center_y_q;
       end
     end
 
     // Clamped neighbour coordinates
-    assign column[0] = (center_x_q == '0) ? center_x_q : center_x_q - DimW'(1);
+    assign column[0] = (center_x_q == '0) ? center_x_q : center_x_q - ColW'(1);
     assign column[1] = center_x_q;
-    assign column[2] = (center_x_q == last_col) ? center_x_q : center_x_q + DimW'(1);
-    assign row[0]    = (center_y_q == '0) ? center_y_q : center_y_q - DimW'(1);
+    assign column[2] = (center_x_q == last_col) ? center_x_q : center_x_q + ColW'(1);
+    assign row[0]    = (center_y_q == '0) ? center_y_q : center_y_q - RowW'(1);
     assign row[1]    = center_y_q;
-    assign row[2]    = (center_y_q == last_row) ? center_y_q : center_y_q + DimW'(1);
+    assign row[2]    = (center_y_q == last_row) ? center_y_q : center_y_q + RowW'(1);
 
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        assert (!live || (open_q && (center_y_q < cfg.height)));
+        assert (!live || (open && (DimW'(center_y_q) < cfg.height)));
+
+        // Helpers: both counters match the pipeline state
+        assert (!open || (made_q == made_expected));
+        assert (!open || (CountW'(center_y_q) * CountW'(cfg.width) + CountW'(center_x_q)
+                          == sgof_iter_formal_top.stage_windows[stage]));
+        assert (!open || (center_x_q <= last_col));
       end
     end
 
     for (genvar north_south = 0; north_south < 3; north_south++) begin : g_row
       for (genvar west_east = 0; west_east < 3; west_east++) begin : g_col
 
-        logic watched;
+        logic [CountW-1:0] source;
+        logic              watched;
 
-        assign watched = live && (column[west_east] == watch_x_q) && (row[north_south] == watch_y_q);
+        assign source  = CountW'(row[north_south]) * CountW'(cfg.width) + CountW'(column[west_east]);
+        assign watched = live && (source == watch);
 
         always_ff @(posedge clk_i) begin
           if (rst_ni) begin
-            assert (!watched || kept_q);
-            assert (!watched || (window_u[north_south][west_east] == kept_flow_q.u));
-            assert (!watched || (window_v[north_south][west_east] == kept_flow_q.v));
+            assert (!watched || (made_q > watch));
+            assert (!watched || window_u[north_south][west_east][0]);
+            assert (!watched || !window_v[north_south][west_east][0]);
           end
         end
 
@@ -172,18 +161,17 @@ module sgof_iter_window_prop
 endmodule
 
 bind sgof_iter sgof_iter_window_prop #(
+    .MAX_WIDTH (MAX_WIDTH),
     .NUM_STAGES(NUM_STAGES)
 ) u_sgof_iter_window_prop (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cfg            (cfg),
     .pass_start     (pass_start),
-    .pass_flush     (pass_flush),
     .in_valid       (in.valid),
     .in_beat        (in.beat),
     .flow_in_valid  (flow_in.valid),
     .flow_in_ready  (flow_in.ready),
-    .flow_in_data   (flow_in.data),
     .stage_out_valid(stage_out_valid),
     .stage_out_beat (stage_out_beat)
 );
