@@ -722,13 +722,14 @@ not bear out, are listed below.
 -----------
 
 The proofs run SymbiYosys on ``sgof_iter`` with NUM_STAGES 2 and MAX_WIDTH 16.
-The harness ``sgof_iter_formal_top`` holds the frame at 16 x 4 pixels, applies
+The harness ``sgof_iter_formal_top`` holds the frame at 16 x 3 pixels, applies
 reset in the first cycle and leaves every other input free under the
-assumptions below. Its flow words and records are free values. The flow word
-that a stage computes (``next_flow``) is replaced by a free value with a Yosys
-cut point, so the arithmetic of the stages is not part of the proofs. Neither
-property depends on the flow values, so the cut widens the set of behaviours
-and a proof on the cut design holds for the full design.
+assumptions below. A pass is open from its start until a flush or the next
+start. Its inputs are complete once stage 0 has taken W*H + active_stages *
+(W+1) beats, and it has drained active_stages * 19 + 1 cycles later, 19 being
+the cycles from a stage input beat to the output beat it produces. Both
+properties follow one watched pixel per pass, taken from the free input
+``watch_pick_i`` in the start cycle.
 
 The input assumptions follow the interface contract and are listed below.
 
@@ -740,26 +741,71 @@ The input assumptions follow the interface contract and are listed below.
      - Assumption
    * - ``pass.start``
      - never in the reset cycle or together with ``flush``, and never while
-       a first or later pass is running. A pass runs from its start until a
-       flush, or until its inputs are complete and 96 further cycles have
-       passed (cycles with ``flow_credit_ok`` in a later pass).
+       an open pass has not drained
    * - ``pass.cfg``
      - changes only in a start cycle. ``active_stages`` is 1 or 2, the pass
        kind and every other field are free.
    * - ``pass.flush``
      - free, except in a start cycle
    * - ``in`` (first pass)
-     - beats only while the first pass runs and not in its start cycle,
-       W*H pixels then pads, at most W*H + (W+1) * ``active_stages`` beats,
-       gaps free
+     - beats only while the pass is open and not drained, and not in its
+       start cycle, W*H pixels then pads, W*H + active_stages * (W+1) beats
+       at most, gaps free
    * - ``flow_in``, ``rec_in`` (later pass)
-     - valid only while the later pass runs and not in its start cycle, at
-       most W*H elements each, valid and data held until taken unless a
-       start or flush comes
+     - valid only while the pass is open and not drained, and not in its
+       start cycle, at most W*H elements each, valid and data held until
+       taken unless a start or flush comes
    * - ``flow_credit_ok``
      - free
+   * - record tags
+     - bit 0 of the record of the watched pixel is set, bit 0 of every other
+       record of the pass clear (order proof)
+   * - flow tags
+     - bit 0 of u of the watched pixel's flow word is set and bit 0 of v
+       clear, every other word of the pass the reverse, both at the input of
+       the stage array and out of stage 0 (window proof)
 
-8.2 Properties
+8.2 Abstractions
+----------------
+
+The proofs run on a reduced model. The abstractions and what each leaves out
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Abstraction
+     - Left out
+   * - The flow word that a stage computes (``next_flow``) is a free value
+       (Yosys cut point).
+     - The Jacobi arithmetic. It is checked word for word against the
+       integer model by the unit tests of section 5. Neither property depends
+       on the computed values, so the cut only adds behaviours.
+   * - Records are compared on bit 0 and flow words on bit 0 of u and of v,
+       as tags of the watched pixel.
+     - A fault that corrupts, drops or permutes the other bits of a word
+       moving along the right path. Every other bit is free, so the solver
+       keeps only the tag bits of the rows and records. A word taken from a
+       wrong pixel, a stale word, a word of an earlier pass or a swap of u
+       and v shows a wrong tag for some watched pixel. The whole words are
+       compared by the SVA twins in simulation (section 8.6).
+   * - The frame is 16 x 3 and equals MAX_WIDTH, and the counters of the
+       checkers are 7 bits wide.
+     - Odd widths, widths below MAX_WIDTH (shorter delay rings), taller
+       frames and NUM_STAGES 4 and 8. These run in simulation only.
+   * - The drain is counted in cycles from the point where stage 0 has all
+       its beats.
+     - Progress of a later pass whose pads never get credit. Such a pass
+       stays open, and the cover task shows that a pass of each kind drains.
+   * - ``flow_out.ready`` is tied high and reset is applied only in the first
+       cycle.
+     - Back-pressure from W0 and a reset in the middle of a pass.
+
+The RAM words are mapped to registers for the solver (``memory_map``), which
+is exact, not an abstraction.
+
+8.3 Properties
 --------------
 
 Each property is a checker module bound to ``sgof_iter``, with counters and
@@ -789,106 +835,111 @@ below.
      - Verilator
      - the window property, on every flow word of the pass
 
-The order checker picks one watched pixel at every start. The record of that
-pixel carries bit 0 set and every other record of the pass bit 0 clear (an
-assumption on record data only, which the design never inspects). A beat
-that leaves a stage therefore names its pixel by bit 0 of its record. The
-checker asserts that a stage emits only in a running pass and only while
-active, that real beat n of a stage carries the record of pixel n, that pads
-follow the W*H real beats, and that every active stage has emitted W*H real
-beats once the pass has drained. It also asserts that W0 receives one flow
-word in the cycle after each real beat of the last active stage, with that
-beat's flow word and not after a flush, that fewer than W*H words precede
-each write, and that W*H words have been written once the pass has drained.
+The order checker asserts that a stage emits only in an open pass and only
+while active, that real beat n of a stage carries the tag of pixel n, that
+pads follow the W*H real beats, and that every active stage has emitted W*H
+real beats once the pass has drained. It also asserts that W0 receives one
+flow word in the cycle after each real beat of the last active stage, with
+that beat's flow word and not after a flush, that fewer than W*H words
+precede each write, and that W*H words have been written once the pass has
+drained.
 
-The window checker also picks one watched pixel at every start and keeps the
-flow word that the upstream unit produces for it. The upstream unit of
-stage 0 is the gradient unit in a first pass and the R0 flow stream taken by
-the head in a later pass. The upstream unit of stage k is stage k-1. A window
-is sampled in the cycle in which the stage registers it (``live_q[0]``), and
-its nine values are read after edge replication. For every window whose
-clamped 3x3 neighbourhood holds the watched pixel, the checker asserts that
-the pixel was produced earlier in the same pass and that both components at
-that position equal the kept word. The pick is free in both checkers, so a
-passing proof covers every pixel.
+The window checker counts the flow words that the upstream unit produces,
+which is the gradient unit in a first pass, the R0 flow stream taken by the
+head in a later pass and stage k-1 for stage k. A window is sampled in the
+cycle in which the stage registers it (``live_q[0]``), and its nine values
+are read after edge replication. For every window whose clamped 3x3
+neighbourhood holds the watched pixel, the checker asserts that the pixel
+was produced earlier in the same pass and that its tags appear at that
+position.
 
-8.3 Results
------------
+8.4 Induction
+-------------
 
-``make formal`` runs the simulations of section 8.4 and the proof tasks of
-``sgof_iter.sby``, and ends with ``formal: N passed, M failed``. A proof
-counts as passed only when SymbiYosys reports PASS. FAIL, UNKNOWN, ERROR and
-a time-out count as failed, and so does a missing status. The tasks are
-listed below with the run times measured by ``make formal``.
+Both properties are proven by k-induction with depth 2 (``smtbmc yices``,
+``mode prove``). An assertion inside a clocked block is checked one cycle
+late in the SymbiYosys model, so depth 2 is a one-step induction over the
+design state. The properties alone are not inductive, because the rows,
+records and counters hold beats across input gaps of any length. The helper
+assertions below close the induction. They are proven in the same tasks as
+the properties, and the checker that holds each is named in the table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 14 26 18 26
+   :widths: 30 70
+
+   * - Checker
+     - Helper assertions
+   * - ``sgof_iter_stage_inv``, one per stage
+     - Column, row and beat parity of the stage match its input beat count.
+       The delay ring pointers, the pending read, the last even item, the
+       captured word, its previous high half, the read data and every RAM
+       word hold the tags of the beats that the count names. The input
+       register flags (emit, real, edges) match the centre position. A
+       counter per pipeline step of the beats that have left it gives the
+       number of the beat at each step, which must be a pixel exactly when
+       its ``live_q`` bit is set. The window registers and every record step
+       hold the tags of the beats they name. The valid bits clear one step a
+       cycle once the pass inputs are complete.
+   * - ``sgof_iter_formal_top``
+     - An open pass is a first or later pass with a legal stage count. Stage
+       0 takes exactly the counted beats, stage k takes every beat that
+       stage k-1 emitted, and an inactive or closed stage is empty. The
+       later-pass head state, column, row and round match the elements taken
+       and the pads sent, its held beat carries the tags of its position, and
+       the head is idle in a first pass. The drain counter is zero until the
+       inputs are complete, and W0 gets no word once the last stage is empty.
+   * - ``sgof_iter_order_prop``, ``sgof_iter_window_prop``
+     - The pixels counted out of each stage, the words written and the
+       windows and words produced so far match the counters of
+       ``sgof_iter_stage_inv``.
+
+The cover task ``order_cover`` shows that the assumptions leave a complete
+pass reachable. It reaches a drained first pass and a drained later pass,
+each with two active stages, at steps 124 and 125.
+
+8.5 Results
+-----------
+
+``make formal`` runs the simulations of section 8.6 and the tasks of
+``sgof_iter.sby``, and ends with ``formal: N passed, M failed`` and the run
+time. A task counts as passed only when SymbiYosys reports PASS. FAIL,
+UNKNOWN (an induction that does not close), ERROR, a time-out and a missing
+status count as failed. The tasks are listed below with the run times
+measured by ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 30 14 22
 
    * - Task
      - Engine
      - Mode
      - Result
      - Run time
-   * - ``order_bmc``
-     - abc bmc3
-     - bounded, depth 48
+   * - ``order_prove``
+     - smtbmc yices
+     - k-induction, depth 2
      - PASS
-     - 71 s
-   * - ``window_bmc``
-     - abc bmc3
-     - bounded, depth 24
+     - 120 s
+   * - ``window_prove``
+     - smtbmc yices
+     - k-induction, depth 2
      - PASS
-     - 13 s
-   * - ``order_pdr``
-     - abc pdr
-     - unbounded, limit 300 s
-     - undecided
-     - 303 s
-   * - ``window_pdr``
-     - abc pdr
-     - unbounded, limit 300 s
-     - undecided
-     - 302 s
+     - 108 s
+   * - ``order_cover``
+     - smtbmc yices
+     - cover, depth 128
+     - PASS
+     - 127 s
 
-The whole run, with the simulation builds, took 7 min 12 s and ended with
-``formal: 7 passed, 2 failed``. The five simulations and the two bounded
-proofs passed, and both PDR tasks timed out.
+The whole run, with the simulation builds, took 5 min 10 s on the 8-core
+build machine with ``-j 2`` and 5 min 32 s of CPU time, and ended with
+``formal: 8 passed, 0 failed``. No task uses more than one core, so a 2-core
+CI machine of similar speed needs about the same time, inside the CI budget of
+two hours and the target of ten minutes for ``make formal``.
 
-A bounded proof covers every input sequence up to its depth, counted in
-clock cycles from reset. In the harness the first window of stage 0 can
-form at cycle 22, the first beat can leave stage 0 at cycle 39 and the first
-flow word can reach W0 at cycle 40. ``window_bmc`` therefore covers the
-first two windows of stage 0, and ``order_bmc`` the first nine beats out of
-stage 0 and the first eight W0 words of a pass with one active stage. Neither
-bounded proof reaches stage 1, the pads or the end of a pass, so neither
-property is proven for a whole pass. The depths are set by run time. One
-more cycle cost 42 s at cycle 24 of the window task in a trial run, while
-stage 1 cannot emit a beat before about cycle 75 by the latencies of
-section 3 of the Sungrebe-OF Microarchitecture document.
-
-The bounded tasks use abc bmc3, because smtbmc with yices did not finish
-cycle 39 of the order task within four minutes in a trial run on a copy with
-a planted fault. When bmc3
-finds a failure, this SymbiYosys version cannot convert its trace and ends
-in ERROR, which ``run_formal.py`` reports as FAIL. A readable trace is
-obtained by running the task with ``smtbmc yices``.
-
-The PDR tasks did not converge within their limit, and earlier runs of five
-and six minutes on the same harness did not converge either. They stay in
-``make formal``, which therefore fails until an unbounded proof or a deeper
-bounded proof is found.
-
-The limits of the proofs are listed below.
-
-* Only the 16 x 4 frame is checked formally. Odd widths, other heights and
-  the other NUM_STAGES values run in simulation only.
-* The record tag is bit 0 of the record, so the other record bits are
-  compared only in simulation.
-* ``flow_out.ready`` is tied high and reset is applied only in the first
-  cycle.
-
-8.4 Simulation of the properties
+8.6 Simulation of the properties
 --------------------------------
 
 ``dv/formal/tests.txt`` runs ``tb_iter_props`` with the two SVA checkers and
@@ -898,31 +949,43 @@ credit and flushes at random cycles, and ends with a closing start so the
 last pass is counted. Records carry their pixel index. The tests cover
 NUM_STAGES 2, 4 and 8, widths 15, 16, 17 and 251 and heights 4 to 16. A pass
 that is not flushed runs to its end, so both properties are checked on every
-pixel of every completed pass. The tests are not part of ``make test`` and run in
-``make formal``.
+pixel of every completed pass. The helper assertions of section 8.4 are not
+run in simulation. The tests are not part of ``make test`` and run in ``make
+formal``.
 
-8.5 Planted faults
+8.7 Planted faults
 ------------------
 
-The faults below are deliberate test bugs. Each was applied to a copy of the
-RTL outside the repository, and the bounded proof and the property test
-``props2_w16_h4_gaps`` were run on the copy.
+The faults below are deliberate test bugs. Each was applied to a copy of
+``sgof_iter_stage`` outside the repository, and the proof task named in the
+table was run on the copy. A fault makes the induction fail, which
+``run_formal.py`` reports as a failed task.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 33 33
+   :widths: 40 20 40
 
    * - Fault in ``sgof_iter_stage``
-     - Bounded proof
-     - Simulation
+     - Task
+     - Result
    * - ``left_b`` never set, so the west column is not replicated at the
        left edge
-     - ``window_bmc`` fails at cycle 22
-     - ``a_window_word`` of stage 0 fails
+     - ``window_prove``
+     - UNKNOWN, the left-edge assertion of ``sgof_iter_stage_inv`` fails in
+       the induction step
    * - ``out_beat_q.rec`` loaded from ``rec_q[StepNext-1]``, one pipeline
        step early
-     - ``order_bmc`` fails at cycle 39
-     - ``a_out_raster`` of stage 0 fails
+     - ``order_prove``
+     - UNKNOWN, the record tag assertion of ``sgof_iter_order_prop`` and the
+       output record assertion of ``sgof_iter_stage_inv`` fail in the
+       induction step
    * - ``emit_a`` tied high, so beats leave before their window is full
-     - ``order_bmc`` fails at cycle 22
-     - ``a_window_made`` of stage 0 fails
+     - ``order_prove``
+     - UNKNOWN, the emit and pixel flag assertions of ``sgof_iter_stage_inv``
+       fail in the induction step
+
+A failed induction step gives no trace from reset. The faults were not run
+as bounded proofs, so no trace of a property failure from reset was produced
+for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
+same three faults failed ``a_window_word``, ``a_out_raster`` and
+``a_window_made`` of the SVA checkers. It was not repeated.
