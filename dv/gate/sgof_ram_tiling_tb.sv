@@ -215,6 +215,7 @@ module sgof_ram_tiling_tb;
     repeat (Cycles + 1100) @(posedge clk);
     if (errors == 0 && reads > (Shapes + Pairs) * Cycles / 4) begin
       $display("ram_tiling: passed, %0d shapes, %0d reads", Shapes + Pairs, reads);
+      $display("TB PASS");
     end else begin
       $display("ram_tiling: FAILED, %0d errors in %0d reads", errors, reads);
     end
