@@ -2,6 +2,8 @@
 // sgof_ram_tiling_tb.sv : macro tilings of the RAM wrappers against arrays
 // =============================================================================
 
+// Inputs change just after the rising edge, because the macro models sample
+// them on the falling edge.
 module sgof_ram_tiling_tb;
 
   localparam int unsigned Shapes = 16;
@@ -91,7 +93,8 @@ module sgof_ram_tiling_tb;
 
       // Fill every word
       for (int unsigned word = 0; word < Depth; word++) begin
-        @(negedge clk);
+        @(posedge clk);
+        #1;
         en   = 1'b1;
         we   = 1'b1;
         addr = AddrW'(word);
@@ -104,7 +107,8 @@ module sgof_ram_tiling_tb;
 
       // Random reads and writes, read data checked every cycle after a read
       for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-        @(negedge clk);
+        @(posedge clk);
+        #1;
         if (expect_valid && rdata !== expect_data) begin
           errors++;
           if (errors < 10) begin
@@ -169,7 +173,8 @@ module sgof_ram_tiling_tb;
 
       // Fill every word
       for (int unsigned word = 0; word < Depth; word++) begin
-        @(negedge clk);
+        @(posedge clk);
+        #1;
         we    = 1'b1;
         waddr = AddrW'(word);
         for (int unsigned bit_index = 0; bit_index < Width; bit_index += 32) begin
@@ -181,7 +186,8 @@ module sgof_ram_tiling_tb;
 
       // Random reads and writes, a read of the word written in the same cycle included
       for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-        @(negedge clk);
+        @(posedge clk);
+        #1;
         if (expect_valid && rdata !== expect_data) begin
           errors++;
           if (errors < 10) begin
