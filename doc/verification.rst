@@ -921,21 +921,22 @@ measured by ``make formal``.
      - smtbmc yices
      - k-induction, depth 2
      - PASS
-     - 120 s
+     - 82 s
    * - ``window_prove``
      - smtbmc yices
      - k-induction, depth 2
      - PASS
-     - 108 s
+     - 80 s
    * - ``order_cover``
      - smtbmc yices
      - cover, depth 128
      - PASS
-     - 127 s
+     - 107 s
 
-The whole run, with the simulation builds, took 5 min 10 s on the 8-core
-build machine with ``-j 2`` and 5 min 32 s of CPU time, and ended with
-``formal: 8 passed, 0 failed``. No task uses more than one core, so a 2-core
+The whole run, with the simulation builds, took 4 min 9 s on the 8-core
+build machine with ``-j 2`` and 5 min 1 s of CPU time, and ended with
+``formal: 8 passed, 0 failed``. An earlier run on the same machine under a
+heavier load took 5 min 10 s. No task uses more than one core, so a 2-core
 CI machine of similar speed needs about the same time, inside the CI budget of
 two hours and the target of ten minutes for ``make formal``.
 

@@ -77,8 +77,18 @@ module tb_iter_props
   int gap_percent;
   int credit_percent;
   int flush_percent;
-  int seed;
+  string seed_name;
   int checked;
+
+  // FNV-1a of a readable seed name
+  function automatic int unsigned seed_of(string name);
+    longint unsigned hash;
+    hash = 64'hcbf2_9ce4_8422_2325;
+    for (int i = 0; i < name.len(); i++) begin
+      hash = (hash ^ longint'(name[i])) * 64'h0000_0100_0000_01b3;
+    end
+    return hash[31:0] ^ hash[63:32];
+  endfunction
 
   function automatic bit chance(int percent);
     return int'($urandom_range(99)) < percent;
@@ -189,11 +199,11 @@ module tb_iter_props
     if (!$value$plusargs("gaps=%d", gap_percent)) gap_percent = 25;
     if (!$value$plusargs("credit=%d", credit_percent)) credit_percent = 70;
     if (!$value$plusargs("flush=%d", flush_percent)) flush_percent = 20;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "grebe_wake";
     if (width < 2 || width > int'(MAX_WIDTH) || height < 1) begin
       $fatal(1, "frame %0d x %0d outside the tested range", width, height);
     end
-    void'($urandom(seed));
+    void'($urandom(seed_of(seed_name)));
 
     checked             = 0;
     pass.start          = 1'b0;
