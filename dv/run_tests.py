@@ -5,7 +5,7 @@
 """Runs the tests named in tests.txt files.
 
 A line is `<name> <top> [-GParam=value ...] [+plusarg ...] [gen=<args>]
-[post=<args>]`, or `<name> py <script> [args ...]` for a Python check. After a
+[post=<args>] [timeout=<seconds>]`, or `<name> py <script> [args ...]` for a Python check. After a
 passing simulation, post= runs dv/model/flow_error.py on the case and on the
 flow file named by +flow_dump, with the given arguments, and its exit code
 decides the test. Tests named in dv/known_issues.txt run and are reported, but
@@ -46,6 +46,8 @@ def parse_list(path):
                     test["plusargs"].append(token)
                 elif token.startswith("gen="):
                     test["gen"] = token[4:].split(",")
+                elif token.startswith("timeout="):
+                    test["timeout"] = int(token[8:])
                 elif token.startswith("post="):
                     test["post"] = [item for item in token[5:].split(",") if item]
                 else:
@@ -114,16 +116,20 @@ def run(test, key, timeout):
                 (out / test["flow_dump"]).unlink(missing_ok=True)
             # Random initial state of every register and RAM, seeded by the test name
             cmd += ["+verilator+rand+reset+2", f"+verilator+seed+{initial_seed(name)}"]
-        result = subprocess.run(cmd, cwd=ROOT if "py" in test else out, stdout=subprocess.PIPE,
-                                stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        # The log is written as the run goes, so a time-out keeps what was printed
+        timeout = test.get("timeout") or timeout
+        with log.open("w") as handle:
+            result = subprocess.run(cmd, cwd=ROOT if "py" in test else out, stdout=handle,
+                                    stderr=subprocess.STDOUT, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
-        log.write_text("wall-clock time-out\n")
+        with log.open("a") as handle:
+            handle.write(f"wall-clock time-out after {timeout} s\n")
         return name, False, time.time() - start, log, "wall-clock time-out"
-    log.write_text(result.stdout)
+    stdout = log.read_text()
     if "py" in test:
         ok = result.returncode == 0
     else:
-        lines = result.stdout.splitlines()
+        lines = stdout.splitlines()
         ok = (result.returncode == 0 and "TB PASS" in lines
               and not any(line.startswith(("%Error", "%Fatal")) for line in lines))
     if ok and test.get("post") is not None:
