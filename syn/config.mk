@@ -46,5 +46,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
+
+# Hold is repaired with a margin, because extraction after detailed routing
+# moves the fast-corner hold slack by a few tenths of a picosecond
+export HOLD_SLACK_MARGIN = 20
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2

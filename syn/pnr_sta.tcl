@@ -40,8 +40,13 @@ foreach corner $::env(CORNERS) {
   foreach check {max min} {
     set worst [sta::worst_slack -corner $corner -$check]
     set total [sta::total_negative_slack_scene_cmd $scene $check]
-    puts [format "sgof_pnr slack %s %s worst %.1f tns %.1f" $corner $check \
+    puts [format "sgof_pnr slack %s %s worst %.2f tns %.2f" $corner $check \
       $worst [sta::time_sta_ui $total]]
   }
+}
+
+# Worst path of each check at each corner, for the log
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay min_max -corner $corner -format full_clock_expanded -digits 2
 }
 

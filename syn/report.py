@@ -60,7 +60,7 @@ STAT_LINE = [
     re.compile(r"^\s+(?P<count>\d+|-)\s+-\s+(?P<what>[a-z ]+)$"),
     re.compile(r"^\s+(?P<count>\d+)\s+(?P<area>[-\d.E+]+)\s+(?P<name>\S+)\s*$"),
     re.compile(r"^\s+Chip area for (top )?module '\\(?P<module>\S+)': (?P<area>[\d.]+)$"),
-    re.compile(r"^\s+of which used for sequential elements: [\d.]+ \([\d.]+%\)$"),
+    re.compile(r"^\s+of which used for sequential elements: [\d.]+ \(([\d.]+|-?nan)%\)$"),
 ]
 
 
@@ -88,9 +88,10 @@ def parse_stat(text):
                 modules[current] = {"cells": None, "types": {}, "area": None}
             continue
         if "module" in groups:
-            target = hierarchy if current == "design hierarchy" else modules.get(current)
-            if target is not None and groups["module"] in (current.split("$")[0], TOP, current):
-                target["area"] = float(groups["area"])
+            if current == "design hierarchy":
+                hierarchy["area"] = float(groups["area"])
+            elif current is not None:
+                modules[current]["area"] = float(groups["area"])
             continue
         if current is None or "name" not in groups:
             continue
@@ -103,6 +104,8 @@ def parse_stat(text):
     if hierarchy is None:
         raise ReportError("synth_stat.txt has no design hierarchy section")
     for name, figures in list(modules.items()) + [("design hierarchy", hierarchy)]:
+        if figures["cells"] is None and figures["area"] == 0.0 and not figures["types"]:
+            figures["cells"] = 0
         if figures["cells"] is None:
             raise ReportError(f"synth_stat.txt: no cell count for {name}")
     return modules, hierarchy
@@ -253,12 +256,13 @@ def layout_figures(work, variant, unit, flow):
     row = {"unit": unit, "cells": figures["cells"], "macros": figures["macros"]}
 
     # Area after layout
-    finish = need(reports / "6_finish.rpt")
-    area = re.search(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", finish, re.M)
-    if not area:
-        raise ReportError(f"{unit}: no design area in 6_finish.rpt")
-    row["area_um2"] = float(area.group(1))
-    row["utilization"] = float(area.group(2))
+    finish = need(logs / "6_report.log")
+    areas = re.findall(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", finish, re.M)
+    if not areas:
+        raise ReportError(f"{unit}: no design area in 6_report.log")
+    area = areas[-1]
+    row["area_um2"] = float(area[0])
+    row["utilization"] = float(area[1])
 
     # Router violations after the last iteration
     route_log = need(logs / "5_2_route.log")
@@ -291,7 +295,7 @@ def layout_figures(work, variant, unit, flow):
     total = 0.0
     peak = 0
     for log in sorted(logs.glob("*.log")):
-        if log.name == "sgof_pnr_sta.log":
+        if log.name.startswith("sgof_"):
             continue
         lines = [line for line in log.read_text().splitlines() if line.startswith("Elapsed time:")]
         if not lines:
@@ -311,15 +315,15 @@ def layout_figures(work, variant, unit, flow):
 
 
 def print_layout(rows):
-    print("unit   cells macros area_um2 routed drc  setup_WC(wns/tns)  hold_WC   "
-          "setup_BC   hold_BC   hours  peak_GB  result")
+    print("Worst slack and TNS in ps per check and corner; hours and peak memory over the flow steps")
+    print(f"{'unit':6} {'cells':>6} {'macros':>6} {'area_um2':>8} {'routed':6} {'drc':>4}  "
+          f"{'setup_WC':>14} {'hold_WC':>14} {'setup_BC':>14} {'hold_BC':>14} {'hours':>5} {'peak_GB':>7} result")
     for row in rows:
-        cells = [f"{row[key][0]:.1f}/{row[key][1]:.1f}"
-                 for key in ("max_WC", "min_WC", "max_BC", "min_BC")]
+        cells = [f"{row[key][0]:.2f}/{row[key][1]:.2f}" for key in ("max_WC", "min_WC", "max_BC", "min_BC")]
         routed = "yes" if row["unrouted"] == 0 else f"no({row['unrouted']})"
         print(f"{row['unit']:6} {row['cells']:6} {row['macros']:6} {row['area_um2']:8.0f} {routed:6} "
-              f"{row['drc']:4}  {cells[0]:17}  {cells[1]:9} {cells[2]:10} {cells[3]:9} "
-              f"{row['hours']:5.2f}  {row['peak_gb']:6.2f}  {'pass' if row['pass'] else 'FAIL'}")
+              f"{row['drc']:4}  {cells[0]:>14} {cells[1]:>14} {cells[2]:>14} {cells[3]:>14} "
+              f"{row['hours']:5.2f} {row['peak_gb']:7.2f} {'pass' if row['pass'] else 'FAIL'}")
 
 
 # -----------------------------------------------------------------------------

@@ -20,12 +20,17 @@ puts [format "tns max %.1f" [sta::time_sta_ui [sta::total_negative_slack_cmd max
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -fields {fanout} -digits 1
 
 # Worst path of every endpoint under the margin: startpoint, endpoint, slack.
-# The pins of a path run from its endpoint back to its startpoint.
+# The pins of a path run from its endpoint back to the clock port, so a path
+# launched by a flop starts at the pin after the clock port.
 puts "sgof_paths begin"
 foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
                     -slack_max $::env(SGOF_MARGIN)] {
   set pins [[$path_end path] pins]
-  puts [format "%s %s %.1f" [get_full_name [lindex $pins end]] [get_full_name [lindex $pins 0]] \
+  set start [expr {[llength $pins] - 1}]
+  if {[get_full_name [lindex $pins $start]] eq "clk_i"} {
+    incr start -1
+  }
+  puts [format "%s %s %.1f" [get_full_name [lindex $pins $start]] [get_full_name [lindex $pins 0]] \
     [sta::time_sta_ui [$path_end slack]]]
 }
 puts "sgof_paths end"
