@@ -368,6 +368,12 @@ def main():
             checks.append(("branch arms", total > 0 and percent >= BRANCH_TARGET,
                            f"{percent:.1f}% ({hit}/{total}), target {BRANCH_TARGET:.0f}%"))
             for rule in result["exclusions"]:
+                path = ROOT / rule["file"]
+                lines = path.read_text().splitlines() if path.exists() else []
+                matches = sum(1 for line in lines if line.strip() == rule["text"])
+                if matches != 1:
+                    checks.append((f"exclusion {rule['file']}", False,
+                                   f"names {matches} lines instead of one: {rule['text']}"))
                 if rule["used"] == 0:
                     checks.append((f"exclusion {rule['file']}", False,
                                    f"matches no point: {rule['text']}"))
