@@ -634,6 +634,9 @@ and prints it as the target of ``cycles_64x64_3_levels_16_iters``.
 6 Cover points
 ==============
 
+6.1 Model counters
+------------------
+
 The integer model counts the arithmetic corner cases of every job it runs, and
 ``gen_case.py`` writes the counts to ``params.txt``. ``model_self_check``
 fails if the scene named below does not reach its point. The cover points are
@@ -673,10 +676,56 @@ listed below.
 
 Two saturations of the algorithm cannot occur. C stays inside 23 bits for any
 gradient and flow, and the Q8.7 neighbour average ub stays inside 16 bits
-because 87381 is below 2^20/12. Cover points of the control and memory paths
-(queue full, FIFO full, 4 KB crossing, row-end bursts, window checks, every
-result code) are assertions and covers of the unit checker modules and of the
-top-level testbench.
+because 87381 is below 2^20/12. The cover points of the control and memory
+paths are given in section 6.2.
+
+6.2 Engine cover points
+-----------------------
+
+The module ``sgof_cover`` is bound into ``sgof_top`` and ``sgof_cover_burst``
+into every ``sgof_dma_burst``. Both are kept in ``dv/coverage`` and are
+compiled into the top-level builds of ``make coverage`` only. Each point is a
+cover property, counted once per clock cycle in which its event holds outside
+reset. Verilator counts cover properties with ``--coverage-user``, and the
+counts are read from the merged coverage data because ``get_coverage()``
+returns 0 in Verilator. A point that no top-level test reaches fails
+``make coverage``. The points are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Point
+     - Event
+   * - ``c_pass_pyramid``, ``c_pass_first``, ``c_pass_later``
+     - a pass of that kind starts
+   * - ``c_stages_1`` to ``c_stages_8``
+     - a first or later pass starts with that many active stages. Counts
+       above NUM_STAGES occur only in the builds that have them.
+   * - ``c_result_done``, ``c_result_invalid``, ``c_result_bus_error``,
+       ``c_result_window_error``, ``c_result_aborted``
+     - a completion record with that result is written
+   * - ``c_queue_full``
+     - the descriptor queue is full
+   * - ``c_cpl_fifo_full``
+     - the completion FIFO is full
+   * - ``c_fill_hit``
+     - the warp cache queues a pixel with at least one of its lines cached
+   * - ``c_fill_miss``
+     - the warp cache issues a line fill into a set that no queued request
+       reads
+   * - ``c_fill_conflict``
+     - the warp cache misses on a set that queued requests still read, and
+       serves the pixel with a side fill
+   * - ``c_error_r``, ``c_error_b``, ``c_error_window``
+     - the DMA records a bus error on R, a bus error on B, or a window error
+       of any channel
+   * - ``c_split_4k_boundary``
+     - a burst is cut at a 4 KB boundary
+   * - ``c_split_row_end``
+     - a burst ends at its row end with fewer than 16 beats
+   * - ``c_split_16_beats``
+     - a burst is cut at 16 beats with more of its row left
 
 7 Known issues
 ==============
@@ -990,3 +1039,121 @@ as bounded proofs, so no trace of a property failure from reset was produced
 for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
 same three faults failed ``a_window_word``, ``a_out_raster`` and
 ``a_window_made`` of the SVA checkers. It was not repeated.
+
+9 Mutants
+=========
+
+9.1 Method
+----------
+
+The mutant table ``dv/mutants/mutants.tsv`` holds one-line faults in the RTL.
+They are deliberate test bugs. ``draw_mutants.py`` drew the lines once with
+``shuf`` from a fixed random source, half in the control units and half in
+the datapath units, and gave each line the first fault of a fixed operator
+list that changes it. ``make mutants`` applies each row to its own copy of
+``rtl/`` and ``dv/``, never to the product, and runs the tests of the row's
+unit on the copy, stopping at the first failure. A row is killed when a test
+fails on a mismatch, an assertion or the cycle watchdog of its testbench. A
+build error or a wall-clock time-out is no kill. The target ends with
+``mutants: N passed, M failed``.
+
+The table follows these rules.
+
+* It is not drawn again. A row leaves only when it no longer builds or its
+  line is gone, and the reason is given in section 9.3.
+* A row whose line has moved, unchanged, keeps its id and names the new
+  line. ``run_mutants.py --check`` lists the rows whose text is no longer at
+  their line.
+* At most two rows are waived, each with its reason in the table. M09 is
+  the only waived row now that M02 has left.
+* A fault that changes nothing the design can reach is proved equivalent
+  with eqy. The proof of row ``<id>`` is ``dv/mutants/eqy/<id>.eqy``, and
+  ``make mutants`` runs it on the mutated copy. A proof that does not pass
+  counts as a survivor.
+
+9.2 Equivalent rows
+-------------------
+
+The rows proved equivalent are listed below. Each proof compares the mutated
+module with the original at its default parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Row
+     - Module
+     - Reason
+   * - M19
+     - ``sgof_seq``
+     - ``flow_region`` takes a level two bits wider than LevelW. Every caller
+       passes a LevelW-bit level, which the wider argument zero-extends, so
+       every comparison and index sees the same value. Both sides are
+       flattened and optimized alike before matching.
+   * - M25
+     - ``sgof_dma_err``
+     - The first loop runs one turn past the last error slot. The write of
+       that turn names a slot past the end of the array and is dropped.
+   * - M28
+     - ``sgof_dma_burst``
+     - Both arms give 16 beats when exactly 16 beats remain in the row.
+
+M24 holds the buffer-size multiplier of the sequencer in reset, so no job
+gets past its descriptor check and the test hangs. The control testbench
+sizes its cycle watchdog to each test, at about four times the cycles the
+test takes, so ``regs_access`` ends M24 after 4,000 cycles instead of
+2,000,000.
+
+9.3 Rows that left the table
+----------------------------
+
+The rows below left the table because their line is gone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Row
+     - Reason
+   * - M02
+     - The gradient unit takes the I1 sample from a named signal since the
+       pyramid levels became Q8.8 samples, so the part-select of
+       ``i1.data`` that the fault widened is gone. M02 was one of the two
+       waived rows.
+   * - M10
+     - The warp cache redesign replaced the compare of two line columns in
+       ``sgof_warp_tag`` that the fault inverted.
+   * - M17
+     - The DMA change to 2-byte elements and a separate fill pool rewrote
+       the read-burst count in ``sgof_dma`` to count per channel, and the
+       ``r_valid && r_last`` term that the fault changed is gone.
+
+9.4 Results
+-----------
+
+The table holds 27 rows. The last run of every row, one row at a time with
+one eqy job (``run_mutants.py -j 1 --eqy-jobs 1``, the script behind
+``make mutants``), ended with ``mutants: 27 passed, 0 failed`` and took
+30 min on a shared 8-core machine under heavy load. Its results are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Result
+     - Rows
+     - Rows and the test that failed first
+   * - killed
+     - 23
+     - M01, M13 ``warp_zero_flow``; M07, M15 ``warp_translate``; M03, M12
+       ``stage_w1001_random_dense``; M05 ``iter2_later_w17_streams``; M04,
+       M06, M14 ``grad_noise_w1001_burst``; M08, M11
+       ``pyr_levels2_32x32_noise``; M16, M20, M22, M24, M30 ``regs_access``;
+       M18, M27 ``stop_mid``; M21, M23, M26, M29 ``sizes_1byte``
+   * - proved equivalent
+     - 3
+     - M19, M25, M28
+   * - waived survivor
+     - 1
+     - M09
