@@ -47,6 +47,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 
+# The router unit has more ports than a 40 % die has pin slots on its edge
+ifeq ($(SGOF_UNIT),route)
+export CORE_UTILIZATION = 8
+endif
+
 # Hold is repaired with a margin, because extraction after detailed routing
 # moves the fast-corner hold slack by a few tenths of a picosecond
 export HOLD_SLACK_MARGIN = 20
