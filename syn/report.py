@@ -101,6 +101,9 @@ def parse_stat(text):
             target["cells"] = int(groups["count"])
         elif name.endswith("_ASAP7_75t_R") or name.startswith("fake"):
             target["types"][name] = target["types"].get(name, 0) + int(groups["count"])
+    if hierarchy is None and len(modules) == 1:
+        # A design of one module gets no hierarchy section
+        hierarchy = dict(next(iter(modules.values())))
     if hierarchy is None:
         raise ReportError("synth_stat.txt has no design hierarchy section")
     for name, figures in list(modules.items()) + [("design hierarchy", hierarchy)]:
