@@ -89,18 +89,35 @@ endif
 synth:
 	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  FLOW_VARIANT=full synth
-	$(PYTHON) syn/report.py build/flow_full full
+	$(PYTHON) syn/report.py synth build/flow_full full --paths build/flow_full/paths.txt
+
+# The reduced build is far past what routes here in one piece, so every unit is
+# laid out alone behind its flat-port wrapper, one at a time.
+PNR_UNITS := regs seq route iter dma pyr warp grad
+PNR_FLOW   = TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SGOF_ROOT=$(CURDIR) SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=3 FLOW_VARIANT=small NUM_CORES=3
 
 pnr:
-	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_small -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
-	  SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=3 FLOW_VARIANT=small NUM_CORES=$(JOBS)
-	$(PYTHON) syn/report.py build/flow_small small
+	$(flow_home_check)set -e; for unit in $(PNR_UNITS); do \
+	  $(PNR_FLOW) SGOF_UNIT=$$unit finish; \
+	  $(PNR_FLOW) SGOF_UNIT=$$unit run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=sgof_pnr_sta; \
+	done
+	$(PYTHON) syn/report.py pnr build/flow_small small $(PNR_UNITS)
+	$(MAKE) gate
 
-build/flow_full build/flow_small:
+# Gate-level check: the synthesized netlist of the one-level build (320/2/1)
+# runs the smallest legal job in Icarus
+gate:
+	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_gate -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  SGOF_ROOT=$(CURDIR) SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=1 FLOW_VARIANT=gate synth
+	dv/gate/run_gate.sh build/flow_gate/results/asap7/sgof_w320_s2_l1/gate/1_2_yosys.v build/gate
+
+build/flow_full build/flow_small build/flow_gate:
 	mkdir -p $@
 
 synth: | build/flow_full
 pnr: | build/flow_small
+gate: | build/flow_gate
 
 format:
 	verible-verilog-format --inplace --column_limit 110 $$(find rtl dv -name '*.sv')
