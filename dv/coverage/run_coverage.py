@@ -175,6 +175,15 @@ def cover_names():
 def analyse(merged, report):
     shipped = set(shipped_files())
     exclusions = read_exclusions()
+    # A function header excludes the whole function, through its endfunction
+    for rule in exclusions:
+        rule["span"] = range(0)
+        if rule["text"].startswith("function "):
+            lines = [line.strip() for line in (ROOT / rule["file"]).read_text().splitlines()]
+            if rule["text"] in lines:
+                start = lines.index(rule["text"]) + 1
+                end = next((n for n in range(start, len(lines) + 1) if lines[n - 1] == "endfunction"), start)
+                rule["span"] = range(start, end + 1)
     texts = {}
     line_hits = collections.defaultdict(int)
     arms = collections.defaultdict(int)
@@ -195,7 +204,8 @@ def analyse(merged, report):
         text = source_line(texts, file, number)
         if text is None:
             raise ParseError(f"{file}:{number}: point past the end of the file")
-        rule = next((row for row in exclusions if row["file"] == file and row["text"] == text), None)
+        rule = next((row for row in exclusions if row["file"] == file
+                     and (row["text"] == text or number in row["span"])), None)
         if rule is not None:
             rule["used"] += 1
             excluded_points += 1
@@ -219,7 +229,7 @@ def analyse(merged, report):
     # Points on excluded lines may also be named by a block span
     for rule in exclusions:
         for key in [key for key in line_hits if key[0] == rule["file"]]:
-            if source_line(texts, key[0], key[1]) == rule["text"]:
+            if source_line(texts, key[0], key[1]) == rule["text"] or key[1] in rule["span"]:
                 del line_hits[key]
 
     per_file = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -252,9 +262,11 @@ def analyse(merged, report):
         for name in sorted(covers):
             handle.write(f"{name:40s} {covers[name]}\n")
 
-    # Packages and interfaces hold no statements
+    # Packages, interfaces and modules of instances and continuous assignments
+    # alone hold no statements
     modules = {file for file in shipped
-               if any(line.startswith("module ") for line in (ROOT / file).read_text().splitlines())}
+               if re.search(r"^module\b", (ROOT / file).read_text(), re.MULTILINE)
+               and re.search(r"^\s*(always\w*|function|task)\b", (ROOT / file).read_text(), re.MULTILINE)}
     missing_files = sorted(modules - set(per_file))
     return {
         "lines": (lines_hit, lines_total),
@@ -362,11 +374,11 @@ def main():
             hit, total = result["lines"]
             percent = 100.0 * hit / total if total else 0.0
             checks.append(("lines", total > 0 and percent >= LINE_TARGET,
-                           f"{percent:.1f}% ({hit}/{total}), target {LINE_TARGET:.0f}%"))
+                           f"{percent:.2f}% ({hit}/{total}), target {LINE_TARGET:.0f}%"))
             hit, total = result["arms"]
             percent = 100.0 * hit / total if total else 0.0
             checks.append(("branch arms", total > 0 and percent >= BRANCH_TARGET,
-                           f"{percent:.1f}% ({hit}/{total}), target {BRANCH_TARGET:.0f}%"))
+                           f"{percent:.2f}% ({hit}/{total}), target {BRANCH_TARGET:.0f}%"))
             for rule in result["exclusions"]:
                 path = ROOT / rule["file"]
                 lines = path.read_text().splitlines() if path.exists() else []
