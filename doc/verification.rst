@@ -727,6 +727,112 @@ returns 0 in Verilator. A point that no top-level test reaches fails
    * - ``c_split_16_beats``
      - a burst is cut at 16 beats with more of its row left
 
+6.3 Code coverage
+-----------------
+
+``make coverage`` builds every simulation test of the unit lists and of the
+top-level list, which are the lists that ``make test`` runs less the model
+checks, with Verilator 5.052 ``--coverage-line --coverage-user`` and C++
+optimization -O0. It runs them from the same random initial state as
+``make test`` and merges the coverage data of the passing runs with
+``verilator_coverage --write``. A listed known issue that fails is left out
+of the merge. Only the shipped RTL counts, which is every file that
+``rtl/sgof.f`` names less the checkers. Points of one source line in
+different instances and builds are added up.
+
+Verilator 5.052 writes two kinds of points for this. A line point stands for
+a block of statements or for one arm of an if, else if, else or case. A
+branch point stands for one arm of a conditional operator or for either
+outcome of an if without an else. The two figures are defined below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Figure
+     - Counted items
+     - Covered when
+   * - lines
+     - every source line that a line point names
+     - a point naming the line was reached at least once
+   * - branch arms
+     - every if, else if, else and case arm, and every branch point
+     - the arm was taken at least once
+
+Both thresholds are 90 %. Each threshold is one check of ``make coverage``,
+and so is each cover point of section 6.2. The test runs are one more check,
+which fails when a test that is not a listed known issue fails or writes no
+data. A point of an unknown kind, an unreadable data file, a module of the
+shipped RTL without any point, an exclusion that matches no point and a
+change of ``rtl/`` during the run each fail the target too. The target ends
+with ``coverage: N passed, M failed``. It writes the figures of every file,
+the lines never run and the arms never taken to ``build/coverage/report.txt``,
+and the annotated sources to ``build/coverage/annotated``.
+
+An excluded line is named in ``dv/coverage/exclusions.txt`` by its file and
+its text, with the reason, and every point of that line is left out. The text
+must name exactly one line of the file. A function header excludes the whole
+function. The exclusions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 30 45
+
+   * - File
+     - Line
+     - Reason
+   * - ``sgof_seq.sv``
+     - ``default:  ;`` of the channel setup
+     - ``kind_q`` is a two-bit enum whose four codes all have their own arms
+   * - ``sgof_seq.sv``
+     - ``default: state_q <= SeqIdle;``
+     - ``state_q`` holds only named states after reset, and the arm exists
+       for the six unused codes of its four bits
+   * - ``sgof_seq_geom.sv``
+     - ``default:    state_q <= GeomIdle;``
+     - ``state_q`` holds only named states after reset, and the arm exists
+       for its unused codes
+   * - ``sgof_ram_sp.sv``, ``sgof_ram_1r1w.sv``
+     - the functions ``slices_of``, ``plan``, ``plan_count``,
+       ``plan_banks``, ``plan_kind`` and ``plan_base``
+     - they are evaluated only at elaboration to choose the RAM tiling, so
+       they never run in simulation
+
+The figures below were measured with the script of ``make coverage`` on the
+committed RTL, with two parallel jobs on a shared 8-core machine under heavy
+load. The run took 48 min. The exclusions of the RAM tiling functions and of
+the sequencer defaults were added after the run, and the same merged data was
+analysed again with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Without exclusions
+     - With exclusions
+   * - lines
+     - 89.97 % (879 of 977)
+     - 98.88 % (879 of 889)
+   * - branch arms
+     - 97.55 % (1076 of 1103)
+     - 98.99 % (1076 of 1087)
+   * - cover points reached
+     - 23 of 27
+     - 23 of 27
+
+The run had 343 passing tests and one failing test,
+``cycles_64x64_three_levels``, which missed its cycle bound (19,969 cycles
+against 19,131) and was left out of the merge. Four cover points were never
+reached, so ``make coverage`` fails until they are. ``c_stages_6`` and
+``c_stages_7`` need a job on an 8-stage build whose iteration count leaves 6
+or 7 for the last pass of a level. ``c_result_window_error`` and
+``c_error_window`` cannot be reached by a top-level test of a correct design,
+because the sequencer derives every window from a validated descriptor.
+Window errors are reached in the control testbench, which injects them from
+its DMA model, and in the DMA testbench, where the cover module is not
+compiled in.
+
 7 Known issues
 ==============
 
