@@ -28,7 +28,14 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 COVER_DIR = ROOT / "dv/coverage"
-COVER_FILES = [COVER_DIR / "sgof_cover.sv", COVER_DIR / "sgof_cover_burst.sv"]
+# Each cover module and the source file of the module it binds into
+COVER_BINDS = [
+    (COVER_DIR / "sgof_cover.sv", "rtl/top/sgof_top.sv"),
+    (COVER_DIR / "sgof_cover_burst.sv", "rtl/top/sgof_top.sv"),
+    (COVER_DIR / "sgof_cover_seq.sv", "rtl/seq/sgof_seq.sv"),
+    (COVER_DIR / "sgof_cover_dma.sv", "rtl/dma/sgof_dma.sv"),
+]
+COVER_FILES = [path for path, _ in COVER_BINDS]
 EXCLUSIONS = COVER_DIR / "exclusions.txt"
 
 LINE_TARGET = 90.0
@@ -85,8 +92,8 @@ def build(key, test, jobs, opt):
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     sources = read_file_list(test["folder"] / "files.f")
-    # The cover modules bind into the top level and its burst walkers
-    covers = [str(path) for path in COVER_FILES] if "rtl/top/sgof_top.sv" in sources else []
+    # A cover module joins every build that holds the module it binds into
+    covers = [str(path) for path, bound in COVER_BINDS if bound in sources]
     cmd = [
         "verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
         "-Wno-lint", "-Wno-style", "--x-assign", "unique", "--x-initial", "unique",

@@ -18,8 +18,7 @@ module sgof_cover
     input logic             fill_miss,
     input logic             fill_conflict,
     input logic             r_error,
-    input logic             b_error,
-    input logic             window_error
+    input logic             b_error
 );
 
   logic iter_start;
@@ -69,6 +68,8 @@ module sgof_cover
   // ===========================================================================
   // Job results
   // ===========================================================================
+  // A window error needs a burst outside a validated descriptor's buffers, so
+  // it is covered in the sequencer and DMA units, whose testbenches inject it
   c_result_done :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid && cpl_result == ResDone);
 
@@ -77,9 +78,6 @@ module sgof_cover
 
   c_result_bus_error :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid && cpl_result == ResBusErr);
-
-  c_result_window_error :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid && cpl_result == ResWinErr);
 
   c_result_aborted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid && cpl_result == ResAborted);
@@ -116,9 +114,6 @@ module sgof_cover
   c_error_b :
   cover property (@(posedge clk_i) disable iff (!rst_ni) b_error);
 
-  c_error_window :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) window_error);
-
 endmodule
 
 bind sgof_top sgof_cover u_sgof_cover (
@@ -135,6 +130,5 @@ bind sgof_top sgof_cover u_sgof_cover (
     .fill_miss    (u_warp.u_tag.issue_fill && !u_warp.u_tag.issue_side),
     .fill_conflict(u_warp.u_tag.issue_side),
     .r_error      (|u_dma.rd_bus_err),
-    .b_error      (u_dma.b_err),
-    .window_error (|{u_dma.rd_win_err, u_dma.wr_win_err})
+    .b_error      (u_dma.b_err)
 );
