@@ -53,7 +53,8 @@ export CORE_UTILIZATION = 8
 endif
 
 # Hold is repaired with a margin, because extraction after detailed routing
-# moves the fast-corner hold slack by a few tenths of a picosecond
-export HOLD_SLACK_MARGIN = 20
+# can move the fast-corner hold slack below zero. A 20 ps margin runs into the
+# buffer limit on the input paths of the register unit.
+export HOLD_SLACK_MARGIN = 5
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2

@@ -163,7 +163,6 @@ def synth_figures(reports, flow):
 # Slow-corner timing of the synthesized netlist
 # -----------------------------------------------------------------------------
 
-PATH_LINE = re.compile(r"^(?P<start>\S+) \((?P<start_kind>[^)]+)\)\s*$")
 
 
 def netlist_sta(results, reports, flow, macros, paths_file):
@@ -188,10 +187,19 @@ def netlist_sta(results, reports, flow, macros, paths_file):
     if not worst or not total:
         raise ReportError(f"no worst slack or TNS in {log}")
 
-    # Endpoints under the margin: startpoint, endpoint, slack on one line each
-    section = re.search(r"^sgof_paths begin$(.*?)^sgof_paths end$", sta.stdout, re.M | re.S)
+    # Endpoints under the margin and the ten worst endpoints: startpoint,
+    # endpoint and slack on one line each
+    paths = path_list(sta.stdout, "paths", log)
+    worst_paths = path_list(sta.stdout, "worst", log)
+    if paths_file:
+        write_paths(paths_file, paths, worst_paths)
+    return float(worst.group(1)), float(total.group(1)), paths
+
+
+def path_list(text, name, log):
+    section = re.search(rf"^sgof_{name} begin$(.*?)^sgof_{name} end$", text, re.M | re.S)
     if not section:
-        raise ReportError(f"no path list in {log}")
+        raise ReportError(f"no {name} list in {log}")
     paths = []
     for line in section.group(1).splitlines():
         if not line.strip():
@@ -203,9 +211,7 @@ def netlist_sta(results, reports, flow, macros, paths_file):
             paths.append((fields[0], fields[1], float(fields[2])))
         except ValueError:
             raise ReportError(f"path line not parsed: {line}") from None
-    if paths_file:
-        write_paths(paths_file, paths)
-    return float(worst.group(1)), float(total.group(1)), paths
+    return paths
 
 
 def path_unit(pin):
@@ -215,7 +221,7 @@ def path_unit(pin):
     return name.split(".")[0] if name.startswith("u_") else "top"
 
 
-def write_paths(target, paths):
+def write_paths(target, paths, worst_paths):
     groups = collections.defaultdict(list)
     for start, end, slack in paths:
         groups[(path_unit(start), path_unit(end))].append((slack, start, end))
@@ -228,6 +234,10 @@ def write_paths(target, paths):
         for slack, start, end in items:
             lines.append(f"  {slack:8.1f}  {start}  ->  {end}")
         lines.append("")
+    lines.append("Ten worst endpoints:")
+    for start, end, slack in worst_paths:
+        lines.append(f"  {slack:8.1f}  {path_unit(start)} -> {path_unit(end)}  {start}  ->  {end}")
+    lines.append("")
     pathlib.Path(target).parent.mkdir(parents=True, exist_ok=True)
     pathlib.Path(target).write_text("\n".join(lines))
 

@@ -22,15 +22,19 @@ report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 -field
 # Worst path of every endpoint under the margin: startpoint, endpoint, slack.
 # The pins of a path run from its endpoint back to the clock port, so a path
 # launched by a flop starts at the pin after the clock port.
-puts "sgof_paths begin"
-foreach path_end [find_timing_paths -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
-                    -slack_max $::env(SGOF_MARGIN)] {
-  set pins [[$path_end path] pins]
-  set start [expr {[llength $pins] - 1}]
-  if {[get_full_name [lindex $pins $start]] eq "clk_i"} {
-    incr start -1
+proc print_paths {name count slack_max} {
+  puts "sgof_${name} begin"
+  foreach path_end [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
+                      -slack_max $slack_max] {
+    set pins [[$path_end path] pins]
+    set start [expr {[llength $pins] - 1}]
+    if {[get_full_name [lindex $pins $start]] eq "clk_i"} {
+      incr start -1
+    }
+    puts [format "%s %s %.1f" [get_full_name [lindex $pins $start]] [get_full_name [lindex $pins 0]] \
+      [sta::time_sta_ui [$path_end slack]]]
   }
-  puts [format "%s %s %.1f" [get_full_name [lindex $pins $start]] [get_full_name [lindex $pins 0]] \
-    [sta::time_sta_ui [$path_end slack]]]
+  puts "sgof_${name} end"
 }
-puts "sgof_paths end"
+print_paths paths 1000000 $::env(SGOF_MARGIN)
+print_paths worst 10 1e30
