@@ -318,3 +318,115 @@ gradient flow row          1      ceil(W/2)            64    640 x 64
 
 A pyramid word holds the row sums of two output columns, and a gradient word
 the samples or flow words of two consecutive pixels.
+
+7 Physical design
+=================
+
+The engine is synthesized and laid out with the stock OpenROAD flow scripts on
+the ASAP7 platform. Every run takes its settings from the one flow
+configuration (``syn/config.mk``) and the one constraint file
+(``syn/constraints.sdc``) of the repository, summarized below.
+
+=====================  ========================================================
+Setting                Value
+=====================  ========================================================
+Clock                  2083 ps (480 MHz), 50 ps uncertainty
+Port delays            600 ps max and 50 ps min on every input and output
+Frontend               slang, hierarchical synthesis, no ABC pass
+Corners                WC (RVT slow libraries) and BC (RVT fast libraries)
+Placement              40 % core utilization, density 0.55, 2 um macro halo
+Hold repair            20 ps margin
+RAM macros             single-port fakeram and register-file macros
+=====================  ========================================================
+
+7.1 Builds
+----------
+
+Three builds are run, one per make target. The gate-level run uses the
+one-level build, because a one-level job needs PYR_LEVELS 1.
+
+============  ==============  ===================================================
+Target        Build (W/S/L)   Run
+============  ==============  ===================================================
+make synth    1280/8/3        synthesis, slow-corner timing with ideal wires
+make pnr      320/2/3         unit layouts from floorplan to routing, WC and BC
+make gate     320/2/1         synthesized netlist runs one job in Icarus
+============  ==============  ===================================================
+
+Before placement only data pins are timed, because the reset is not buffered
+until the layout. ``make synth`` lists every endpoint with less than 208 ps
+(10 % of the period) of setup slack, grouped by the units of its start and
+end points. ``make pnr`` passes when every net is routed, the router reports
+no DRC violation and no setup or hold slack is negative at either corner.
+
+7.2 Unit layouts
+----------------
+
+The reduced build synthesizes to about 250,000 cells. At about 30,000 cells an
+hour and 18 GB for 60,000 cells, it cannot be routed in one piece on the build
+machine, so it is laid out unit by unit. Each unit sits behind a wrapper that
+only turns its interface ports into flat ports, and is laid out from the same
+configuration and constraints as the whole design. Every unit port therefore
+gets the 600 ps budget of a chip port. A path that crosses units is timed as
+two budgeted halves, not end to end, so the unit layouts do not replace a
+timing run of the assembled design. The iteration unit (about 56,000 cells
+at NUM_STAGES 2) can also be laid out one stage at a time behind its own
+wrapper.
+
+7.3 RAM tiling
+--------------
+
+Each RAM wrapper chooses its tiling when it is elaborated with macros. The
+outline areas of the platform macros are read from their LEF files once and
+kept as a constant table in the wrapper. A search over the depth in steps of
+32 words picks banks, each built from one macro kind and sliced over the
+width, so that the total outline area is least. A tie goes to fewer macros.
+Banks are placed deepest first, so every bank base is a multiple of its depth
+and a bank is selected by the upper address bits. The bank select is
+registered with the read, so the output multiplexer follows the macro output
+within the read cycle, and the wrapper holds the last read word because a
+macro does not. An array of at most 4,096 bits stays in flops only when its
+estimated flop area (0.5 um2 a bit) is below the tiling, which holds for
+arrays of a few hundred bits. The 64x25 and 64x28 macros are left out, because
+their edge pins sit at half the pitch of the others.
+
+The tilings of the default build are listed below with their outline areas
+and those of the earlier fixed tiling, which used 256x64 macros up to 256
+words and 2048x39 macros above.
+
+================  ==============================  ==========  ============
+RAM               Tiling                          Area um2    Before um2
+================  ==============================  ==========  ============
+640 x 128         2 x 256x128, 2 x 128x64         3,531       13,548
+640 x 64          2 x 256x64, 1 x 128x64          1,766       6,774
+320 x 128         1 x 256x128, 6 x 64x22          1,800       13,548
+320 x 64          1 x 256x64, 3 x 64x22           900         6,774
+320 x 24          1 x 256x32, 2 x 64x20           470         3,387
+160 x 40          4 x 64x20, 1 x 32x46            306         702
+128 x 128         2 x 128x64                      722         1,404
+32 x 144, 1R1W    4 x register file 32x46         409         843
+================  ==============================  ==========  ============
+
+7.4 Results
+-----------
+
+The figures below were measured with the make target named in each row. A
+unit layout that was not run is listed as such.
+
+==========================================  ==============================  ===========
+Figure                                      Result                          Make target
+==========================================  ==============================  ===========
+Cells, default build                        422,767                         make synth
+RAM macros, default build                   170, 79,626 um2 outline         make synth
+Setup slack, default build, slow corner     +349.3 ps, no endpoint under    make synth
+                                            208 ps
+Router unit layout                          routed, 0 DRC, setup +301.4     make pnr
+                                            and hold +49.4 ps at WC, setup
+                                            +572.0 and hold +19.3 ps at BC
+Register unit layout                        routed, 0 DRC, hold -0.03 ps    make pnr
+                                            at BC before the hold margin
+Other unit layouts                          not run                         make pnr
+One-level 16x16 job on the gate netlist     DONE after 539 cycles, flow     make gate
+                                            matches the model, control
+                                            outputs known after reset
+==========================================  ==============================  ===========
