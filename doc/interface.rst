@@ -58,7 +58,8 @@ refused push (section 4.2). While ``rst_ni`` is low, PREADY is low.
 Read data of different channels may return in any order and interleave, and
 the block holds RREADY high while any read is outstanding. A write burst is
 issued only when all of its data is buffered, and W beats follow AW order. At
-most eight read bursts and eight write bursts are outstanding. While
+most eight channel read bursts (ARID 0 and 1), 32 line-fill bursts (ARID 2)
+and eight write bursts are outstanding. While
 ``rst_ni`` is low, every VALID and READY output is low. The AXI subordinate is
 expected to be reset with the block. A burst never crosses a 4 KB boundary or
 the end of a row, and never leaves the window of the buffer it serves
@@ -304,3 +305,36 @@ completion record, the staging registers, IRQ_ENABLE and the hold. RAM contents
 and datapath registers are undefined after reset. While ``rst_ni`` is low,
 PREADY and every AXI VALID and READY output are low. The first APB access may
 start in the first cycle after reset ends.
+
+7 Performance
+=============
+
+Every pass streams one pixel per clock once its read streams run at full
+rate. A first pass can run slower where the warp misses its read cache, and a
+pass over narrow rows is limited by the read bursts in flight. The rates that
+software can rely on are listed below.
+
+================================  ==============================================
+Case                              Rate
+================================  ==============================================
+Rows of 256 bytes or more         One pixel per clock per pass, plus the fill
+                                  and drain of the pass datapath
+First pass, any flow field        At most 17 cycles per pixel, at one beat per
+                                  clock of line-fill bandwidth and a fill round
+                                  trip under 128 cycles
+Rows under 256 bytes              The bound below
+================================  ==============================================
+
+A read stream whose rows are under 256 bytes issues one burst per row. With
+eight channel read bursts outstanding, each holding its slot for at most the
+read latency L plus 16 beats, a pass takes at most
+``max(ceil(N/8) (L + 16), W H + (W + 1) U) + 2 L + 2 Lw + 64`` cycles, where
+N is the number of row bursts of its read channels, U the number of units of
+the pass datapath and Lw the write latency. A pyramid pass adds up to two
+cycles a row.
+
+The engine tracks motion within its capture range, which for three levels is
+about 6.5 px of translation at level 0. Beyond it the flow is still computed
+exactly as specified, but it departs from the true motion (Sungrebe-OF
+Algorithm, section 4.4).
+

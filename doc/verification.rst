@@ -59,7 +59,11 @@ reported, but does not fail the run.
 
 ``sgof_model.py`` uses NumPy int64 arrays indexed [y, x] and no floating
 point. Products reach 47 bits (``Nr * (1024 + m)`` shifted up by four), well
-inside int64. Its public functions are listed below.
+inside int64. A pyramid is a list whose level 0 is the 8-bit frame (uint8)
+and whose levels 1 and up are Q8.8 samples (uint16), as they are stored in
+memory. Every level function takes Q8.8 samples, so level 0 enters as
+``256 * frame``, and a sample outside 0 to 65535 is refused with an error.
+Its public functions are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -68,18 +72,24 @@ inside int64. Its public functions are listed below.
    * - Function
      - Algorithm section
      - Result
-   * - ``pyr_down(img)``
+   * - ``frame_samples(frame)``, ``level_samples(pyramid, l)``
      - 2
-     - next pyramid level, uint8
+     - Q8.8 samples of a frame (``256 * frame``) or of level l
+   * - ``pyr_down(samples)``, ``build_pyramid(frame, levels)``
+     - 2
+     - next level from Q8.8 samples (uint16), the pyramid of a frame
    * - ``upsample(cu, cv, width, height)``
      - 3.1
      - initial flow (wu, wv) of the finer level
    * - ``warp(i2, wu, wv)``
      - 3.2
-     - J in Q8.2
+     - J in Q8.8 from Q8.8 I2
+   * - ``gradient_sums(i1, j)``, ``round_gradient(g)``
+     - 3.3
+     - exact (Gx, Gy, Gt) of Q8.8 samples, ``sat(rnd(g, 6), 13)``
    * - ``gradients(i1, j)``
      - 3.3
-     - (Ex, Ey, Et)
+     - (Ex, Ey, Et), rounded by 6 bits and saturated to 13
    * - ``recip(d)``, ``recip_table()``
      - 3.4
      - (e, m), the 64 table values T[i]
@@ -98,6 +108,9 @@ inside int64. Its public functions are listed below.
    * - ``run_job(prev_pyr, new_frame, desc, pyr_levels)``
      - 2 to 3.6
      - level-0 flow words, new pyramid levels, per-level flow
+   * - ``pyramid_size``, ``pyramid_offsets``, ``work_size``
+     - Interface Datasheet 5.2
+     - buffer sizes, and offset and stride ``R16(2 W_l)`` of each level
    * - ``validate(regs, pyr_levels, max_width)``
      - Interface Datasheet 3
      - DONE or INVALID with the broken rules
@@ -106,6 +119,14 @@ inside int64. Its public functions are listed below.
 fields. A zero ALPHA2 field is used as one. The result does not depend on
 NUM_STAGES, so one case serves every build with the same PYR_LEVELS and a
 MAX_WIDTH at least the frame width.
+
+Given a ``stats`` dictionary, ``run_job`` counts the cover points of section
+6. It also counts ``grad_sat``, the pixels where Ex, Ey or Et saturates. That
+counter is not a cover point, because no job reaches it: B = J never exceeds
+255 * 256, because level 0 and the levels the engine builds do not, so even a
+previous level of 65535 samples keeps every sum within 261,630 (Ex up to 4088),
+below the 262,112 at which rounding gives 4096. The saturation is checked by
+the self-checks on the gradient function alone.
 
 2.2 Float64 model
 -----------------
@@ -118,9 +139,10 @@ flow is never quantized or saturated. ALPHA2 is used as ALPHA2/256 grey level
 squared.
 
 The quantization floor is the same float64 model with the flow rounded to
-Q8.7 (half up) after every iteration and every upsample, run on the 8-bit
-pyramids of the integer model. It shows the error that flow storage and
-pyramid storage cause by themselves.
+Q8.7 (half up) after every iteration and every upsample, run on the stored
+pyramids of the integer model (the Q8.8 levels divided by 256). It shows the
+error that flow storage and pyramid storage cause by themselves, without the
+rounding of J, the gradients, the reciprocal and the Jacobi arithmetic.
 
 2.3 Model self-checks
 ---------------------
@@ -145,16 +167,36 @@ non-zero on a failure. Its checks are listed below.
    * - Reciprocal steps, table T
      - scalar Python, exact fractions
      - equal
-   * - Pyramid, odd and even sizes up to 1280x800
+   * - Pyramid on Q8.8 samples to 255 * 256 and to 65535, odd and even
+       sizes up to 1280x800
      - ``scipy.ndimage.convolve``, nearest edge
-     - equal
+     - equal, uint16
+   * - Pyramid rounding, level 1
+     - hand-computed: one sample s of weight 4 gives (4s + 128) >> 8 (s = 31,
+       32, 95, 96, 65535 give 0, 1, 1, 2, 1024); a 255 pixel gives 9180 and
+       1530 at level 1; convolution of the frame
+     - equal, level 1 exact with no rounding, 65535 kept, a sample above
+       16 bits refused
    * - Upsample, warp
-     - scalar Python, ``scipy.ndimage.map_coordinates`` order 1
-     - equal, and J within 1/2 LSB of 4 times the bilinear sample
-   * - Gradients, record packing, C
-     - scalar Python, round trip
-     - equal, gradients within 4080 and 4080 reached, C never saturated
-       inside the gradient and flow range
+     - scalar Python, ``scipy.ndimage.map_coordinates`` order 1 on random
+       16-bit texels
+     - equal, and J within 1/2 LSB of the bilinear sample
+   * - Warp rounding
+     - hand-computed: weight 128 on a texel s gives (128s + 8192) >> 14
+       (s = 63, 64, 191, 192 give 0, 1, 1, 2); half a pixel between 256 and
+       512 gives 384; clamped texels outside the level
+     - equal, and 65535 texels give 65535
+   * - Gradients, rounding and saturation
+     - scalar Python on Q8.8 samples; hand-computed sums (31, 32, 33 give 0,
+       1, 1; -32, -33 give 0, -1; 262,111 and 262,112 give 4095; 262,140
+       saturates to 4095 and -262,140 gives -4096)
+     - equal, ``grad_sat`` counted only for the saturated sums
+   * - Gradient range of a job
+     - every 2x2 block of A in {0, 65535} and B in {0, 65280}
+     - no saturation, largest abs(Ex) 4088; 8-bit extremes give 4080
+   * - Record packing, C
+     - round trip, scalar Python
+     - equal, C never saturated inside the gradient and flow range
    * - Neighbour average
      - exact fractions
      - Ug equal to the rounded product, within 1/2 + abs(Au)/(3 * 2^16) LSB
@@ -176,10 +218,24 @@ non-zero on a failure. Its checks are listed below.
      - ``acc_translate``, ``acc_rotate`` at 320x200
      - mean endpoint error below 0.5 px, which catches a sign error of the
        scene generator
+   * - Pyramid buffer layout
+     - hand-computed sizes and offsets at 1280x800, 1001x17, 1920x1080 (four
+       levels), 17x16
+     - equal, and a pyramid buffer may end at 2^32 but not 16 bytes past it
    * - Case files
-     - files read back and re-run
-     - memory layout, flow and pyramid words equal, every invalid rule gives
-       INVALID
+     - files read back and re-run, 40x34 two levels and 66x70 three levels
+     - memory layout, 16-bit little-endian samples, row padding, flow and
+       pyramid words equal, fill of exactly the buffer, every invalid rule
+       gives INVALID
+   * - ``flow_error.py`` (section 4.3)
+     - the model flow of a two-job case, an independent float64 run
+     - the printed figures and verdict equal, a half-pixel error or swapped
+       u and v fail, and a short, long or malformed dump, a missing case
+       file or frame byte and a case without a flow job exit 2
+   * - Target scenes
+     - section 3.5
+     - 1280x800 and three levels, noise frames independent, every scene
+       generated at 160x100 with three levels and 16 iterations
    * - Cover points of section 6
      - named scenes
      - every model counter is reached
@@ -208,17 +264,38 @@ listed below.
      - ``key value`` lines, listed below
    * - ``mem.hex``
      - memory preload, ``<byte address hex> <data hex>`` with up to 64 bytes
-       per line, lowest address first
+       per line at consecutive addresses, lines in no particular address
+       order, no byte listed twice
    * - ``expect_flow.hex``
      - expected output flow rows in the same format, row padding not listed
    * - ``expect_pyr.hex``
-     - expected new pyramid rows, row padding not listed
+     - expected new pyramid rows in the same format, row padding not listed
+
+Every file is a byte image: a reader needs no knowledge of the sample formats
+to load or compare it. The byte layout of each buffer is that of the Interface
+Datasheet, section 5. Frames are one byte a pixel at the frame stride. Pyramid
+levels 1 and up are Q8.8 samples of two bytes, low byte first, each level at
+the offset and with the stride ``R16(2 W_l)`` of the datasheet, so a level row
+holds ``2 W_l`` bytes and ``expect_pyr.hex`` lists ``2 (W_1 H_1 + ... +
+W_(L-1) H_(L-1))`` bytes for PYR_LEVELS = L. Flow words are four bytes, low
+byte first.
 
 The preload holds every frame with its row padding set to 0xA5, the pyramid of
-the first frame when the case does not start with a pyramid-only job, and the
-output flow and new pyramid buffers of every valid job filled with 0x5A, so a
-word that is never written cannot match. An invalid job has empty expected
-files.
+the first frame when the case does not start with a pyramid-only job (row
+padding 0xA5 as well), and the output flow and new pyramid buffers of every
+valid job filled with 0x5A over their whole size (``FLOW_STRIDE * H`` and
+the pyramid buffer size of the datasheet), so a word that is never written
+cannot match. An invalid job has empty expected files.
+
+The file that the top-level testbench writes with ``+flow_dump=<file>`` is
+read by ``flow_error.py`` (section 4.3). It holds the level-0 flow of the
+last job of the case as read back from memory: one line per pixel in raster
+order, each line 8 hex digits, the value ``(v & 0xFFFF) << 16 | (u & 0xFFFF)``
+(the flow word), and nothing else. ``flow_error.py`` takes everything else it
+needs from the case: the two level-0 frames from ``mem.hex`` at the bases and
+strides of the last descriptor, ALPHA2, the iteration counts and the size
+from that descriptor, and ``pyr_levels``, ``jobs``, ``kind_k`` and
+``expect_result_k`` from ``params.txt``.
 
 The keys of ``params.txt`` are listed below.
 
@@ -367,6 +444,10 @@ flow of pixel p is M(p) - p for every frame pair. The scenes are listed below.
    * - ``perf_translate``
      - 1280x800
      - translation (+1.5, +0.75) px
+   * - ``perf_noise_pair``
+     - 1280x800
+     - two independent uniform noise frames, no motion to find, a worst case
+       for the cycle target
    * - ``translate``, ``rotate``, ``zoom``
      - 64x64
      - (+1.3, -0.7) px, 2 degrees, 1.03
@@ -401,6 +482,16 @@ Every scene takes ``--width``, ``--height``, ``--levels``, ``--iters``,
 ``--alpha2``, ``--noise``, ``--motion tx,ty``, ``--angle`` and ``--zoom``. The
 64x64 scenes default to three levels, 16 iterations per used level and an
 iteration count of zero on unused levels, which the engine must ignore.
+
+The 1280x800 scenes default to three levels and 16 iterations, and take the
+options of the target tests (``--iters 16`` or ``--iters 8``). Each of them
+also runs at a reduced size for top-level tests with ``--width`` and
+``--height``, for example ``gen=perf_rotate_4deg,--width,160,--height,100``
+(three levels, coarsest level 40x25). The motion keeps its definition about
+the frame centre, so a rotation or zoom moves the pixels of a smaller frame
+less, and a translation keeps its size in pixels. The model self-check
+generates every target scene (``perf_translate``, the four ``acc_`` scenes,
+``perf_rotate_4deg`` and ``perf_noise_pair``) at 160x100.
 
 4 Accuracy
 ==========
@@ -453,7 +544,53 @@ listed below. Endpoint errors are taken over every level-0 pixel.
      - mean endpoint error of each model against the true motion
      - none
 
-The accuracy figures are measured by ``make test`` (test ``model_accuracy``).
+The accuracy figures are measured by ``make test`` (test ``model_accuracy``),
+and the measured values are listed in section 4.4 of the Sungrebe-OF
+Algorithm document.
+
+4.3 Engine endpoint error
+-------------------------
+
+``dv/model/flow_error.py --case DIR --flow FILE [--targets]`` measures the
+endpoint error of the flow that the engine wrote, from the dump of the
+top-level testbench (section 3.1), against the float64 model of the last job
+of the case. It rebuilds that flow from the two level-0 frames, ALPHA2, the
+iteration counts and PYR_LEVELS recorded in the case, and prints one line:
+
+.. code-block:: text
+
+   flow_error: <scene> mean <m> px max <x> px (targets mean 0.03 max 0.25): PASS|FAIL
+
+The targets are those of section 4.2, over every level-0 pixel. The script
+exits with 1 on FAIL when ``--targets`` is given, and with 2 when a file it
+needs is missing or cannot be parsed: a dump without exactly one 8-digit hex
+line per pixel, a case file missing, a frame byte not in ``mem.hex``, or a
+last job that is not a flow job expected DONE. ``--model-dump FILE`` writes
+the integer model's expected flow of the same job (from ``expect_flow_k.hex``)
+in the dump format, so the script can be run without a simulation, and a
+dump of an engine that matches the model word for word gives the same
+figures. On the 1280x800 ``perf_translate`` case with 16 iterations the model
+dump gives mean 0.0050 px and max 0.1173 px, the figures of
+``model_accuracy`` for that scene. At 160x100 with three levels and 16
+iterations the target scenes other than ``perf_noise_pair`` give means of
+0.005 to 0.006 px and maxima of 0.03 to 0.14 px. Noise frames have no motion
+to find, and ``perf_noise_pair`` misses the targets (mean 0.049 px, max
+10.7 px at 1280x800).
+
+4.4 Motion range
+----------------
+
+``dv/model/accuracy.py --motion-range`` measures the translation that the
+integer algorithm tracks. It runs the ``acc_translate`` texture at its size
+(1280x800, three levels, 16 iterations, ALPHA2 25600) with a translation
+(t, 0) for t from 0.5 px in steps of 0.5 px up to 12 px (``--step``,
+``--limit``, and ``--width`` and ``--height`` for other sizes). A translation
+is tracked when the mean endpoint error of the integer model against the true
+motion is below 0.25 px. The script prints the figure of every step, with
+the float64 model's for comparison, and the largest t before the first
+translation that is not tracked. It is not part of ``make test``, because the
+scan takes about one and a half minutes. The measured range is listed in
+section 4.4 of the Sungrebe-OF Algorithm document.
 
 5 Test list
 ===========
