@@ -12,8 +12,11 @@ Sungrebe-OF Design Review
 The architecture was reviewed before design work by reviewers who had no part
 in it, from the requirements and the plan alone. They worked concrete cases
 through it and reported only faults they could show. A second review of the
-plan added four cases (SR-1 to SR-4). The findings, their fixes and the
-test or run that covers each are listed below.
+plan added four cases (SR-1 to SR-4). The change of the pyramid storage
+format and of the read cache was reviewed the same way (PF-1 to PF-5), and
+two faults found while closing the design are listed with them (CL-1 and
+CL-2). The findings, their fixes and the test or run that covers each are
+listed below.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +34,7 @@ test or run that covers each are listed below.
      - high
      - Eight row slots, one 256x128 bank each, as now specified.
      - ``make perf``: ``perf_rotate_4deg``; ``make test``:
-       ``warp_rotate_cycles``
+       ``warp_rotate_cycles``; see also PF-3
    * - DR-2
      - Rounding the flow to 7 fractional bits alone gives 0.49 px maximum
        error at 1 degree of rotation, where the motion exceeds the capture
@@ -41,7 +44,7 @@ test or run that covers each are listed below.
        within about 4 px at level 0. Larger motions are run and listed. No
        target changes.
      - ``make test``: ``model_accuracy`` on the fixed set, larger motions
-       listed; the maximum target is missed (known issue)
+       listed; the maximum target is met since PF-1
    * - DR-3
      - An abort followed by a push during the drain lost the pushed job. A
        bus error with jobs queued could let a later push run on a pyramid
@@ -87,8 +90,9 @@ test or run that covers each are listed below.
      - low
      - The rate for rows under 256 bytes is stated. The cost is under 1,000
        cycles per job.
-     - ``make test``: ``cycles_64x64_three_levels`` reports the count; no
-       pass limit is checked yet
+     - ``make test``: ``cycles_64x64_three_levels`` checks the count
+       against the bound of the datasheet, section 7; it measures 19,969
+       cycles against 19,131 (known issue)
    * - SR-1
      - With rounding half up after every stage, a smooth flow with a second
        difference of one LSB in a flat region never moves, while float64
@@ -120,8 +124,78 @@ test or run that covers each are listed below.
        see the error of that rounding.
      - medium
      - The float64 model builds its pyramid from the frames without
-       rounding, so the accuracy check includes the pyramid storage. That
-       storage is what misses the maximum target at the frame border, and
-       fractional bits in the stored pyramid levels are not built.
-     - ``make test``: ``model_accuracy``, which misses the maximum target
-       (known issue)
+       rounding, so the accuracy check includes the pyramid storage, and the
+       fraction bits of the stored levels are chosen on that comparison
+       (PF-1).
+     - ``make test``: ``model_accuracy``
+   * - PF-1
+     - With 8-bit pyramid levels the maximum endpoint error against float64
+       was 0.56 to 1.08 px on the four fixed scenes, against 0.25 px. The
+       pixels over the limit lie within 8 px of the frame border, where the
+       warp samples clamped texels and the rounding of a level by up to half
+       a grey level moves the coarse flow by tenths of a pixel.
+     - high
+     - Levels 1 and up are stored as 16-bit Q8.8 samples, and the warp and
+       gradients work on Q8.8 samples at every level (algorithm, sections 2
+       to 4). The maximum is now 0.063 to 0.142 px.
+     - ``make test``: ``model_accuracy``, ``acc_*_320x200`` (endpoint error
+       of the engine's own flow); ``make perf``: ``perf_acc_*``
+   * - PF-2
+     - Exact gradients of Q8.F samples need 11+F bits. They would grow the
+       invariant record past 64 bits, make ``Ex * ub`` wider than one 16x16
+       multiply above F = 5, and change the meaning of ALPHA2 with the
+       level.
+     - medium
+     - Ex, Ey and Et are rounded from the exact 19-bit sums to the 13-bit
+       format with 4 fractional bits at every level, so the record, the
+       multiplies and ALPHA2 are unchanged.
+     - ``make test``: ``model_self_check`` (rounding and saturation),
+       gradient unit saturation tests, top-level tests at PYR_LEVELS 1 to 4
+       word for word
+   * - PF-3
+     - On the 4-degree rotation the engine took 8.04 M cycles against
+       6.5 M. Rough coarse flow puts samples of one 64-pixel span on up to
+       28 rows. A miss on a set that a queued request still reads waited for
+       the latency FIFO to drain and then for its own fill, so 78% of the
+       level-0 warp cycles were stalls on busy sets.
+     - high
+     - Such a miss is served by a side fill of the words the pixel needs
+       into the side slot of its own FIFO entry, with 32 fills outstanding
+       on their own DMA pool, and the row slots grow from 8 to 16. The
+       scene now takes 3.83 M cycles.
+     - ``make perf``: ``perf_rotate_4deg``, ``perf_noise_pair``,
+       ``warp_flow_perf_*``; ``make test``: ``warp_rough_cycles``,
+       ``warp_rough_wide_cycles``
+   * - PF-4
+     - Line fills and channel reads shared eight read slots, so read
+       channel 1 fell to about 0.9 element per clock beside 4-beat fills.
+     - medium
+     - Fills have their own pool of 32 bursts, and channel reads keep
+       their eight.
+     - ``make test``: ``all_with_fill``, ``fill_outstanding``,
+       ``first_pass_flood`` (DMA unit)
+   * - PF-5
+     - A float64 reference fed the stored levels cannot measure the cost
+       of their storage, so the fraction bits could not be chosen.
+     - medium
+     - The float64 model builds its own pyramid from the two level-0 frames
+       without rounding (as SR-4).
+     - ``make test``: ``model_accuracy``
+   * - CL-1
+     - The platform's RAM macros drive X on an idle cycle and the old word
+       on a write, while the RAM wrapper promises read data held until the
+       next read. A unit that reads a word a few cycles after its read
+       (the gradient unit did) works with the flop model and fails with
+       the macros.
+     - high
+     - The macro tilings hold the last read word in the wrapper, and the
+       gradient unit captures read data in the cycle after the read. The
+       gate-level macro models drive X on idle cycles.
+     - ``make test``: ``ram_tiling``; ``make pnr``: gate-level job
+   * - CL-2
+     - PRDATA and PSLVERR were decoded from PADDR in the access cycle, an
+       input-to-output path with about 200 ps of slack before layout.
+     - low
+     - The response decode is registered in the setup phase, which APB4
+       guarantees before every access.
+     - ``make test``: ``regs_access``, ``apb_back_to_back_*``
