@@ -320,8 +320,8 @@ lies beyond the range that three levels track, so the float64 solution itself
 is far from the true motion (mean 1.5 to 28 px) and the integer model follows
 a poorly conditioned solution.
 
-The motion range was measured with the model by ``dv/model/accuracy.py
---motion-range``, which is not part of ``make test``. It runs the
+The motion range was measured with the model by ``make perf``
+(``motion_range``, which runs ``dv/model/accuracy.py --motion-range``). It runs the
 ``acc_translate`` texture at 1280x800 with three levels, 16 iterations and
 ALPHA2 25600, translated by (t, 0) for t from 0.5 to 12 px in steps of
 0.5 px, and counts a translation as tracked while the mean endpoint error of

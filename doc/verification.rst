@@ -588,8 +588,9 @@ integer algorithm tracks. It runs the ``acc_translate`` texture at its size
 is tracked when the mean endpoint error of the integer model against the true
 motion is below 0.25 px. The script prints the figure of every step, with
 the float64 model's for comparison, and the largest t before the first
-translation that is not tracked. It is not part of ``make test``, because the
-scan takes about one and a half minutes. The measured range is listed in
+translation that is not tracked. It runs in ``make perf`` (``motion_range``)
+rather than ``make test``, because the scan takes about one and a half
+minutes. The measured range is listed in
 section 4.4 of the Sungrebe-OF Algorithm document.
 
 5 Test list
