@@ -425,7 +425,10 @@ Router unit layout                          routed, 0 DRC, setup +301.4     make
                                             +572.0 and hold +19.3 ps at BC
 Register unit layout                        routed, 0 DRC, hold -0.03 ps    make pnr
                                             at BC before the hold margin
-Other unit layouts                          not run                         make pnr
+Sequencer, gradient, pyramid, warp layouts  not run                         make pnr
+DMA and iteration unit layouts              not run, about 52,000 and       make pnr
+                                            58,000 cells need more than
+                                            the 10 GB a run may take here
 One-level 16x16 job on the gate netlist     DONE after 539 cycles, flow     make gate
                                             matches the model, control
                                             outputs known after reset
