@@ -1284,6 +1284,137 @@ for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
 same three faults failed ``a_window_word``, ``a_out_raster`` and
 ``a_window_made`` of the SVA checkers. It was not repeated.
 
+8.8 Read cache of the warp unit
+-------------------------------
+
+A second proof covers the read cache rule of the warp unit in
+Microarchitecture, section 5. A cache line that a queued request reads is
+never overwritten. A request is queued from its push into the latency FIFO to
+its retirement. The
+proof runs SymbiYosys on ``sgof_warp_tag`` with MAX_WIDTH 128, which gives two
+line columns and 32 sets, and with the tag parameter LAT_DEPTH set to 2. The
+parameter only sizes the in-flight and reference counters and sets the room
+check of the latency FIFO. Its default is the package value of 128, at which
+the counters have their package widths, and the warp unit tests of section 5
+pass with it. The harness ``sgof_warp_cache_formal_top`` applies reset in the
+first cycle and drives every other input from free values.
+
+The checker ``sgof_warp_cache_prop`` keeps a shadow count for every set, the
+number of queued requests that read the set from the cache, from the push and
+retire events, and the row those requests read. It asserts the rules below
+with one-expression assertions.
+
+* A line fill is issued for a set only while its shadow count is zero.
+* The tag of a set takes a new row only if the shadow count was zero in the
+  cycle before.
+* A fill beat written into the cache finds no queued reader of the set, or
+  only readers of the row that the fill brings.
+* The requests that read a set all read one row, a request adds at most one
+  reference to a set, and a retirement removes no reference that is not
+  counted.
+
+The harness replaces the rest of the unit by the models listed below. Each
+model follows an interface rule of Microarchitecture, section 5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Model
+     - Left out
+   * - Positions are free values with xa <= xb <= xa + 1, ya <= yb <= ya + 1
+       and xb at most the last column. The width and texel size change only
+       with a clear, and a level-1 row holds at most half of MAX_WIDTH
+       texels. Clears come at free cycles.
+     - The position arithmetic of ``sgof_warp_pos`` and the rule that a
+       position is held until it is taken. The free values only add
+       behaviours.
+   * - The fill unit is a queue of at most two fills, written in issue order
+       one beat at a time at free cycles. ``fill_room`` is free while the
+       queue has space. A clear empties the queue.
+     - The address pipeline, beat counts and bank addresses of
+       ``sgof_warp_fill``, and more than two outstanding fills. The cache
+       write is identified by the set and row of the fill entry, not by the
+       bank address.
+   * - The latency FIFO is a queue of two entries with the cached lines of
+       each request and the number of fills ahead of it. The head retires at
+       a free cycle once those fills are done. The fill number that the tag
+       stage gives the request is asserted to match.
+     - The banks, side slots and interpolation of ``sgof_warp_data``, and a
+       FIFO deeper than two requests. Bank conflicts and output space only
+       delay a retirement, so they are free.
+   * - MAX_WIDTH is 128.
+     - Sets with more than two line columns and the column truncation of
+       other MAX_WIDTH values.
+
+The RAM words are mapped to registers for the solver (``memory_map``).
+
+The task ``cache_prove`` proves the rules by k-induction with depth 2
+(``smtbmc yices``). The helper assertions below close the induction. They are
+asserted in the harness and proven in the same task.
+
+* The in-flight count of the tag stage equals the requests in the FIFO model,
+  and its fill count equals the fills done plus the fills queued.
+* The reference count of every set equals the shadow count plus a retirement
+  not yet applied, and the shadow count equals the queued requests that read
+  the set. A set with readers holds their row in its tag.
+* The lines of a queued request and of a retirement lie in distinct sets.
+* The held pixel's sets match its rows and columns and are distinct. A line
+  not yet served is a hit exactly when its tag holds the row, a served line
+  is no hit, a line fill that it issued holds the row in the tag, and a line
+  that it found idle has no reference.
+* A queued line fill holds its row in the tag of its set, no other line fill
+  for that set is queued, and a request that reads the set waits for it or
+  the held pixel issued it.
+
+The task ``cache_cover`` reaches a side fill at step 4 and a line fill that
+replaces a valid tag with another row at step 8.
+
+The same rules are written as concurrent SVA in ``sgof_warp_cache_sva``,
+which is bound into ``sgof_warp`` in the simulations of ``make formal``. It
+matches the cache writes of ``sgof_warp_fill`` to the issued fills in order.
+The tests ``warp_cache_rough_gaps``, ``warp_cache_level1_rough`` and
+``warp_cache_wide_band`` run ``tb_sgof_warp`` with random flow at MAX_WIDTH
+320, at levels 0 and 1, with gaps, stalls and fill latency jitter. A test
+fails if it sees no replacement or no side fill.
+
+A planted fault, applied to a copy of ``sgof_warp_tag`` outside the
+repository, drops the forward of the previous push from the busy check, so a
+pixel that reads a set pushed in the cycle before its lookup sees it idle. On
+that copy ``cache_prove`` ends UNKNOWN and a bounded run of depth 7 fails at
+step 4 on the helper assertion that an idle line has no reference. The SVA
+checker, with ``sgof_warp_chk`` left out of the build, fails
+``a_line_fill_unread`` in the ``warp_cache_wide_band`` settings. Neither run
+is part of ``make formal``.
+
+``make formal`` runs ``cache_prove`` and ``cache_cover`` with the tasks of
+section 8.5. The results and run times of the last run are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 30 14 22
+
+   * - Task
+     - Engine
+     - Mode
+     - Result
+     - Run time
+   * - ``cache_prove``
+     - smtbmc yices
+     - k-induction, depth 2
+     - PASS
+     - 182 s
+   * - ``cache_cover``
+     - smtbmc yices
+     - cover, depth 12
+     - PASS
+     - 10 s
+
+The whole run, with the simulation builds, the eight simulations and the
+five proof tasks, took 5 min 28 s with ``-j 2`` and ended with ``formal: 13
+passed, 0 failed``. The three ``sgof_iter`` tasks took 74 s, 79 s and 124 s in
+that run.
+
 9 Mutants
 =========
 

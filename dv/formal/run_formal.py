@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_formal.py : run the sgof_iter proofs and property simulations
+# run_formal.py : run the proofs and property simulations
 # =============================================================================
-"""Runs every task of sgof_iter.sby and the simulation list tests.txt.
+"""Runs every task of the .sby files below and the simulation list tests.txt.
 
 A proof or cover task passes only when SymbiYosys ends with PASS. FAIL,
 UNKNOWN (an induction that did not close), ERROR, a time-out or a missing
@@ -21,27 +21,35 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 BUILD = pathlib.Path(os.environ.get("SGOF_BUILD", ROOT / "build")).resolve() / "formal"
-SBY_FILE = HERE / "sgof_iter.sby"
+SBY_FILES = [HERE / "sgof_iter.sby", HERE / "sgof_warp_cache.sby"]
 SIM_LIST = HERE / "tests.txt"
 
 
 def sby_tasks():
     tasks = []
-    in_tasks = False
-    for line in SBY_FILE.read_text().splitlines():
-        line = line.strip()
-        if line.startswith("["):
-            in_tasks = line == "[tasks]"
-            continue
-        if in_tasks and line and not line.startswith("#"):
-            tasks.append(line.split()[0])
+    for sby_file in SBY_FILES:
+        in_tasks = False
+        found = []
+        for line in sby_file.read_text().splitlines():
+            line = line.strip()
+            if line.startswith("["):
+                in_tasks = line == "[tasks]"
+                continue
+            if in_tasks and line and not line.startswith("#"):
+                found.append((sby_file, line.split()[0]))
+        # A file without tasks fails the run
+        if not found:
+            found.append((sby_file, None))
+        tasks += found
     return tasks
 
 
-def prove(task, timeout):
+def prove(sby_file, task, timeout):
+    if task is None:
+        return sby_file.name, "NO TASK", 0.0, f"{sby_file.name}: no task in [tasks]"
     workdir = BUILD / task
     start = time.time()
-    cmd = ["sby", "-f", "-d", str(workdir), SBY_FILE.name, task]
+    cmd = ["sby", "-f", "-d", str(workdir), sby_file.name, task]
     try:
         result = subprocess.run(cmd, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                 timeout=timeout)
@@ -91,7 +99,7 @@ def main():
     tasks = sby_tasks()
     BUILD.mkdir(parents=True, exist_ok=True)
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = [pool.submit(prove, task, args.timeout) for task in tasks]
+        runs = [pool.submit(prove, sby_file, task, args.timeout) for sby_file, task in tasks]
         for run in futures.as_completed(runs):
             task, status, seconds, output = run.result()
             (BUILD / f"{task}.log").write_text(output)

@@ -6,7 +6,8 @@ module sgof_warp_tag
   import sgof_pkg::*;
   import sgof_warp_pkg::*;
 #(
-    parameter int unsigned MAX_WIDTH = DefaultMaxWidth
+    parameter int unsigned MAX_WIDTH = DefaultMaxWidth,
+    parameter int unsigned LAT_DEPTH = LatDepth
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -28,6 +29,10 @@ module sgof_warp_tag
   localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
   localparam int unsigned LineIdxW = (NumLines > 1) ? $clog2(NumLines) : 1;
 
+  // Package widths at the package depth
+  localparam int unsigned QueuedW = (LAT_DEPTH == LatDepth) ? FlightW : $clog2(LAT_DEPTH + 1);
+  localparam int unsigned SetRefW = (LAT_DEPTH == LatDepth) ? RefW : $clog2(LAT_DEPTH + 2);
+
   typedef struct packed {
     logic [SlotW-1:0]    slot;
     logic [LineIdxW-1:0] col;
@@ -40,7 +45,7 @@ module sgof_warp_tag
   // cache. A set is refilled only while its count is zero.
   logic                tag_valid   [Slots] [NumLines];
   logic [ RowTagW-1:0] tag_row     [Slots] [NumLines];
-  logic [    RefW-1:0] ref_count   [Slots] [NumLines];
+  logic [ SetRefW-1:0] ref_count   [Slots] [NumLines];
 
   // ===========================================================================
   // Lookup of the next pixel
@@ -118,7 +123,7 @@ module sgof_warp_tag
   logic                      load;
   logic       [    SeqW-1:0] issue_count;
   logic       [FillSeqW-1:0] fill_count;
-  logic       [ FlightW-1:0] in_flight;
+  logic       [ QueuedW-1:0] in_flight;
   logic       [ LatPtrW-1:0] side_slot;
 
   assign side_slot = issue_count[LatPtrW-1:0];
@@ -153,8 +158,8 @@ module sgof_warp_tag
   end
 
   // A side fill writes the slot of the request's own FIFO entry, which is free
-  // only while fewer than LatDepth requests are in flight.
-  assign room       = (in_flight < FlightW'(LatDepth));
+  // only while fewer than LAT_DEPTH requests are in flight.
+  assign room       = (in_flight < QueuedW'(LAT_DEPTH));
   assign issue_fill = held_valid && (|pending) && fill_room_i && room;
   assign issue_side = issue_fill && |(first_pending & busy);
   assign req_push_o = held_valid && room && (!(|pending) || (issue_fill && !more_pending));
@@ -265,7 +270,7 @@ module sgof_warp_tag
     end else begin
       issue_count  <= issue_count + SeqW'(req_push_o);
       fill_count   <= fill_count + FillSeqW'(issue_fill);
-      in_flight    <= in_flight + FlightW'(req_push_o) - FlightW'(retire_i);
+      in_flight    <= in_flight + QueuedW'(req_push_o) - QueuedW'(retire_i);
       retire_valid <= retire_i;
       fwd_push     <= req_push_o;
       fwd_alloc    <= issue_fill && !issue_side;
@@ -319,7 +324,7 @@ module sgof_warp_tag
           ref_count[slot][col] <= '0;
           tag_valid[slot][col] <= 1'b0;
         end else begin
-          ref_count[slot][col] <= ref_count[slot][col] + RefW'(gain) - RefW'(lose);
+          ref_count[slot][col] <= ref_count[slot][col] + SetRefW'(gain) - SetRefW'(lose);
           if (issue_fill && !issue_side && (held_set[fill_line].slot == SlotW'(slot))
               && (held_set[fill_line].col == LineIdxW'(col))) begin
             tag_valid[slot][col] <= 1'b1;
