@@ -26,8 +26,6 @@ package sgof_warp_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned LatDepth = 128;  // latency FIFO and side slots
   localparam int unsigned LatPtrW = $clog2(LatDepth);
-  localparam int unsigned FlightW = $clog2(LatDepth + 1);
-  localparam int unsigned RefW = $clog2(LatDepth + 2);  // queued references of one set
   localparam int unsigned OutDepth = 8;  // result FIFO, covers the interpolation pipeline
   localparam int unsigned FillDepth = 4;  // fill requests waiting for the address pipeline
   localparam int unsigned TrackDepth = MaxFillOut;  // fills issued and not yet written

@@ -29,9 +29,8 @@ module sgof_warp_tag
   localparam int unsigned NumLines = (2 * ((MAX_WIDTH + 1) / 2) + 63) / 64;
   localparam int unsigned LineIdxW = (NumLines > 1) ? $clog2(NumLines) : 1;
 
-  // Package widths at the package depth
-  localparam int unsigned QueuedW = (LAT_DEPTH == LatDepth) ? FlightW : $clog2(LAT_DEPTH + 1);
-  localparam int unsigned SetRefW = (LAT_DEPTH == LatDepth) ? RefW : $clog2(LAT_DEPTH + 2);
+  localparam int unsigned QueuedW = $clog2(LAT_DEPTH + 1);
+  localparam int unsigned SetRefW = $clog2(LAT_DEPTH + 2);  // queued references of one set
 
   typedef struct packed {
     logic [SlotW-1:0]    slot;
