@@ -1195,8 +1195,8 @@ each with two active stages, at steps 124 and 125.
 -----------
 
 ``make formal`` runs the simulations of section 8.6 and the tasks of
-``sgof_iter.sby``, and ends with ``formal: N passed, M failed`` and the run
-time. A task counts as passed only when SymbiYosys reports PASS. FAIL,
+``sgof_iter.sby`` and ``sgof_warp_cache.sby`` (section 8.8), and ends with
+``formal: N passed, M failed`` and the run time. A task counts as passed only when SymbiYosys reports PASS. FAIL,
 UNKNOWN (an induction that does not close), ERROR, a time-out and a missing
 status count as failed. The tasks are listed below with the run times
 measured by ``make formal``.
@@ -1226,10 +1226,12 @@ measured by ``make formal``.
      - PASS
      - 107 s
 
-The whole run, with the simulation builds, took 4 min 9 s on the 8-core
-build machine with ``-j 2`` and 5 min 1 s of CPU time, and ended with
-``formal: 8 passed, 0 failed``. An earlier run on the same machine under a
-heavier load took 5 min 10 s. No task uses more than one core, so a 2-core
+The run of the stage-array tasks alone, with the simulation builds, took
+4 min 9 s on the 8-core build machine with ``-j 2`` and 5 min 1 s of CPU time,
+and ended with ``formal: 8 passed, 0 failed``. With the read-cache tasks of
+section 8.8 and their three simulations the run ended with
+``formal: 13 passed, 0 failed`` after 5 min 28 s on the same machine under a
+heavy load. No task uses more than one core, so a 2-core
 CI machine of similar speed needs about the same time, inside the CI budget of
 two hours and the target of ten minutes for ``make formal``.
 
@@ -1244,7 +1246,9 @@ last pass is counted. Records carry their pixel index. The tests cover
 NUM_STAGES 2, 4 and 8, widths 15, 16, 17 and 251 and heights 4 to 16. A pass
 that is not flushed runs to its end, so both properties are checked on every
 pixel of every completed pass. The helper assertions of section 8.4 are not
-run in simulation. The tests are not part of ``make test`` and run in ``make
+run in simulation. Three more tests (``warp_cache_*``) run the warp unit
+testbench on rough flow with the read-cache SVA of section 8.8 bound, and fail
+unless a line replacement and a side fill both occur. The tests are not part of ``make test`` and run in ``make
 formal``.
 
 8.7 Planted faults
