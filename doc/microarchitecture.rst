@@ -423,8 +423,9 @@ Setup slack, default build, slow corner     +349.3 ps, no endpoint under    make
 Router unit layout                          routed, 0 DRC, setup +301.4     make pnr
                                             and hold +49.4 ps at WC, setup
                                             +572.0 and hold +19.3 ps at BC
-Register unit layout                        routed, 0 DRC, hold -0.03 ps    make pnr
-                                            at BC before the hold margin
+Register unit layout                        routed, 0 DRC, setup +191.4     make pnr
+                                            and hold +56.2 ps at WC, setup
+                                            +531.2 and hold +0.2 ps at BC
 Sequencer, gradient, pyramid, warp layouts  not run                         make pnr
 DMA and iteration unit layouts              not run, about 52,000 and       make pnr
                                             58,000 cells need more than
