@@ -162,16 +162,16 @@ A read burst is issued only when its channel buffer has space reserved for all
 of its beats, and a write burst only when all of its beats are buffered. The
 buffers and the limits on outstanding bursts are listed below.
 
-======================  =============  ====================================
-Resource                Size           Shared by
-======================  =============  ====================================
-Read beat buffer        128 beats      one read channel
-Write element buffer    256 elements   one write channel (``WrCredits``)
-Write beat buffer       32 beats       one write channel
-Channel read bursts     ``MaxRdOut``   R0 and R1 (8 bursts)
-Fill bursts             ``MaxFillOut`` fill port (32 bursts)
-Write bursts            ``MaxWrOut``   W0, W1 and W2 (8 bursts)
-======================  =============  ====================================
+======================  ================  ====================================
+Resource                Size              Shared by
+======================  ================  ====================================
+Read beat buffer        128 beats         one read channel
+Write element buffer    256 elements      one write channel (``WrCredits``)
+Write beat buffer       32 beats          one write channel
+Channel read bursts     ``MaxRdOut``      R0 and R1 (8 bursts)
+Fill bursts             ``MaxFillOut``    fill port (32 bursts)
+Write bursts            ``MaxWrOut``      W0, W1 and W2 (8 bursts)
+======================  ================  ====================================
 
 R0 and R1 take the AR channel in round-robin order. A fill burst is issued only
 in a cycle with no channel request, so fills never delay a channel burst and
