@@ -25,8 +25,8 @@ clock.
                     +----------+  +-----------+  +-----------+  +-------------------+
                     | sgof_pyr |  | sgof_warp |->| sgof_grad |->|     sgof_iter     |
                     | 5-tap    |  | upsample, |  | Ex Ey Et, |  | NUM_STAGES Jacobi |
-                    | pyramid  |  | I2 cache, |  | C, 1/D    |  | stages, head of   |
-                    |          |  | bilinear  |  | (recip)   |  | later passes      |
+                    | Q8.8     |  | I2 cache, |  | C, 1/D    |  | stages, head of   |
+                    | pyramid  |  | bilinear  |  | (recip)   |  | later passes      |
                     +----------+  +-----------+  +-----------+  +-------------------+
 ```
 
@@ -38,46 +38,51 @@ verification plan.
 | Feature | State |
 |---|---|
 | Bit-exact integer algorithm (doc/algorithm.rst), result independent of NUM_STAGES, MAX_WIDTH, latency and back-pressure | built, checked word for word against the model |
-| Pyramid of the new frame, PYR_LEVELS 1 to 4, pyramid-only jobs | built |
-| Coarse flow upsampling, warp through a tiled 8-slot read cache | built |
-| Gradients, constant term, table-plus-Newton reciprocal, 64-bit invariant record | built |
+| Pyramid of the new frame stored as 16-bit Q8.8 samples, PYR_LEVELS 1 to 4, pyramid-only jobs | built |
+| Coarse flow upsampling, warp on Q8.8 texels through a tiled 16-slot read cache with side fills for conflicting misses | built |
+| Gradients from exact Q8.8 sums rounded to one format at every level, constant term, table-plus-Newton reciprocal, 64-bit invariant record | built |
 | NUM_STAGES 2, 4 or 8 Jacobi stages, ordered-dither rounding, bypassed stages held still | built |
-| AXI4 manager: 2-D strided streams, 8 reads and 8 writes outstanding, window check in 33 bits | built |
+| AXI4 manager: 2-D strided streams of 1, 2, 4 or 8-byte elements, 8 channel reads, 32 line fills and 8 writes outstanding, window check in 33 bits | built |
 | Four-entry descriptor queue, five-entry completion FIFO, interrupts, abort, failure hold | built |
+| Bound assertions that every RAM and multiplier operand enable is low without a valid pixel and between jobs | built, on in every simulation |
 
 ## Layout of the repository
 
 | Folder | Contents |
 |---|---|
 | rtl/ | RTL, one module per file, `rtl/sgof.f` lists the whole design with its bound checkers |
-| doc/ | interface datasheet, algorithm and error budget, microarchitecture, verification plan, design review |
-| dv/model/ | bit-exact NumPy model, float64 model, scenes and case generator |
+| doc/ | interface datasheet, algorithm and error budget, microarchitecture and physical design, verification plan, design review |
+| dv/model/ | bit-exact NumPy model, float64 model, scenes, case generator, endpoint error of a dumped flow |
 | dv/unit/, dv/tb/ | unit testbenches and the top-level testbench |
-| dv/formal/ | SymbiYosys proofs of the stage array |
-| dv/mutants/ | mutant table of deliberate test bugs, each applied only to a copy of the RTL, and its scripts |
-| syn/ | OpenROAD flow configuration and SDC for ASAP7 |
-| sw/ | register header |
+| dv/coverage/ | coverage run, exclusions and the bound cover points |
+| dv/formal/ | SymbiYosys proofs and their simulation twins |
+| dv/mutants/ | mutant table of deliberate test bugs, each applied only to a copy of the RTL, its scripts and eqy proofs |
+| dv/gate/ | Icarus testbench of the synthesized netlist and the RAM macro models |
+| syn/ | OpenROAD flow configuration, SDC, unit wrappers for layout and the report reader |
+| sw/ | register header with the buffer sizes |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys,
-Icarus Verilog, Verible, Python 3 with NumPy and SciPy, and the
-OpenROAD flow scripts for ASAP7 in `FLOW_HOME`.
+The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy,
+Icarus Verilog, Verible, Python 3 with NumPy and SciPy, and the OpenROAD
+flow scripts for ASAP7 in `FLOW_HOME`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the four shipped builds (1280/8/3, 320/2/1, 1920/4/4, 320/4/2); waivers with reasons are in `rtl/lint/waivers.vlt` and the Makefile |
-| `make test` | model self-checks and accuracy, every unit testbench and the top-level tests |
 | `make elab` | Yosys elaboration of the four builds: no latch, loop, undriven or multiply driven net |
-| `make mutants` | the mutant table, each fault on its own copy against its unit's tests |
-| `make perf` | the 1280x800 target tests |
-| `make formal` | SymbiYosys proofs of the stage array and their simulation twins |
+| `make test` | model self-checks and accuracy, every unit testbench and the top-level tests, each from a random initial state seeded by its name |
+| `make coverage` | line and branch-arm coverage of the shipped RTL over the `make test` simulations, thresholds of 90 %, and the cover points |
+| `make formal` | SymbiYosys proofs and their simulation twins |
+| `make mutants` | the mutant table, each fault on its own copy against its test, and the eqy equivalence proofs |
+| `make perf` | the 1280x800 target tests, the warp unit on the rough scenes and the motion range |
 | `make synth` | synthesis of the default build (1280/8/3) and slow-corner timing of its netlist |
-| `make pnr` | the stock OpenROAD flow on the reduced build (MAX_WIDTH 320, NUM_STAGES 2, PYR_LEVELS 3) from the same config and SDC, because the full build is far past 40,000 cells |
+| `make pnr` | the stock OpenROAD flow on the reduced build (320/2/3), unit by unit behind wrappers that only flatten the interface ports, because the build synthesizes to about 218,000 cells, far past 40,000; then `make gate` |
+| `make gate` | the synthesized 320/2/1 netlist runs one job in Icarus |
 
-The test command of CI is `.ci/run`, which installs the Python packages,
-checks the tools and runs `make lint`, `make elab`, `make test` and
-`make mutants`.
+The test command of CI is `.ci/run`. It installs the Python packages, checks
+the tools and runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and `make mutants`.
 
 ## Measured results
 
@@ -85,23 +90,27 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
-| Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.80 M | yes | `make perf` (perf_translate) |
-| Cycles per frame pair, same, 4-degree rotation | 6.5 M | 8.04 M | no | `make perf` (perf_rotate_4deg) |
-| DRAM bytes per level-0 pixel, 16 iterations, translation | 48 | 41.94 | yes | `make perf` (perf_translate) |
-| DRAM bytes per level-0 pixel, 16 iterations, 4-degree rotation | 48 | 51.26 | no | `make perf` (perf_rotate_4deg) |
-| DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 10.44 | yes | `make perf` (perf_bytes_8_iters) |
-| Mean endpoint error against float64, fixed scenes | 0.03 px | 0.0089 to 0.0095 px | yes | `make test` (model_accuracy) |
-| Maximum endpoint error against float64, fixed scenes | 0.25 px | 0.56 to 1.08 px | no | `make test` (model_accuracy) |
-| Read rates of the DMA at 100-cycle latency, later-pass mix | | 1.000 and 0.998 elements per clock | | `make test` (later_pass_rate) |
-| Warp unit alone, 4-degree rotation field, 1280x800, 100-cycle fills | | 1.034 cycles per pixel | | `make test` (warp_rotate_cycles) |
-| Setup slack at the slow corner, default build, after synthesis (no wires, ideal clock) | 0 ps | +62.2 ps | yes | `make synth` |
-| Cells and RAM macros, default build | | 461,929 cells, 107 macros | | `make synth` |
+| Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.82 M | yes | `make perf` (perf_translate) |
+| Same, 4-degree rotation | 6.5 M | 3.83 M | yes | `make perf` (perf_rotate_4deg) |
+| Same, independent noise frames | 6.5 M | 3.82 M | yes | `make perf` (perf_noise_pair) |
+| Same, fixed accuracy scenes translation and rotation | 6.5 M | 3.82 M each | yes | `make perf` (perf_acc_translate, perf_acc_rotate) |
+| DRAM bytes per level-0 pixel, 16 iterations, each scene above | 48 | 42.87 to 43.29 | yes | `make perf` |
+| DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 11.38 | yes | `make perf` (perf_bytes_8_iters) |
+| Mean endpoint error of the model against float64, fixed scenes, 1280x800 | 0.03 px | 0.0049 to 0.0050 px | yes | `make test` (model_accuracy) |
+| Maximum endpoint error of the model against float64, same | 0.25 px | 0.063 to 0.142 px | yes | `make test` (model_accuracy) |
+| Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes | `make test` (acc_*_320x200) |
+| Endpoint error of the engine's own flow, translation and rotation scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049, max 0.063 and 0.090 px | yes | `make perf` (perf_acc_translate, perf_acc_rotate) |
+| First-pass warp cycles per pixel, stated worst case 17 | | 1.05 (16-row random band), 2.93 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
+| Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
+| Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
+| Cells, RAM macros and macro outline area, default build | | 422,767 cells, 170 macros, 79,626 um2 | | `make synth` |
+| Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +349.3 ps | yes | `make synth` |
+| Unit layouts of the reduced build (320/2/3) | routed, no DRC, no negative slack at WC and BC | router and register units pass (register unit: setup +191.4 / hold +56.2 ps at WC, +531.2 / +0.2 ps at BC); six units not laid out | partly | `make pnr` |
+| Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE, flow matches the model, every control output known after reset | yes | `make gate` |
 
-The three `make perf` jobs also match the model word for word at 1280x800.
-These perf figures were measured with the simulation models built without
-C++ optimization (`--opt=-O0`), which changes no cycle or byte count. The
-worst synthesized path runs from the warp sample positions through the cache
-tag stage into the latency FIFO pointer.
+The perf figures were measured with the simulation models built without C++
+optimization (`--opt=-O0`), which changes no cycle or byte count. Every perf
+run also matches the model word for word.
 
 ## Known issues
 
@@ -111,15 +120,12 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 
 | Item | State and reason |
 |---|---|
-| Cycles and traffic on the 4-degree rotation | Missed: 8.04 M cycles against 6.5 M and 51.26 bytes per level-0 pixel against 48 (`perf_rotate_4deg`, `make perf`). The warp unit alone reaches 1.034 cycles per pixel on a smooth 4-degree rotation field, so the extra cycles and cache fills come from the initial flow the engine forms on this scene, whose motion (up to about 50 px at the corners) is far beyond the capture range of three levels. One attempt so far; the cause is not yet confirmed. |
-| Maximum endpoint error | Missed: 0.56 to 1.08 px against 0.25 px on the four fixed scenes (`model_accuracy`, listed). The pixels over the target lie within 8 px of the frame border, where the warp leaves the frame. There the float64 algorithm turns the rounding of the 8-bit pyramid levels into errors of 0.5 to 1 px. Guard bits between the stages, round half up and more fractional bits of I2w were each tried in the model and each still misses. Fractional bits in the stored pyramid levels would change the pyramid buffer format and are not built. Without an 8 px border the maximum is 0.06 to 0.13 px. |
-| Mutant survivors | M19 (a wider argument of a sequencer function) and M25 (one loop turn past the end of the DMA error slots) survive their units' tests and are listed in the mutant table as known issues, which do not fail `make mutants`. Both change only values that the design never reaches, and neither has an equivalence proof yet. M02 and M09 are waived with their reasons in the table, and M28 is proved equivalent by eqy. |
-| DMA `all_with_fill` | Listed failing unit test: read channel 1 falls to about 0.9 element per clock when line fills share the eight read slots with the later-pass mix. The pass schedule never runs fills in a later pass. |
-| Formal proofs | `make formal` fails: the unbounded proofs (abc pdr) of raster order and stage windows on sgof_iter did not finish in 300 s, and the bounded proofs pass only to depth 48 and 24, which does not reach stage 1 or the end of a pass. Not part of CI yet. |
-| Layout | `make pnr` was not run, so routing, DRC, hold and the gate-level Icarus check of the netlist are not shown. |
-| Coverage | The coverage target of the requirements is not built yet. |
-| Idle enables | Bound checkers hold every unit's handshakes and valid outputs low outside its pass, and the stage RAM enables low without a valid beat. The RAM enables and multiplier operand enables inside the pyramid, warp and gradient units are not asserted by name in idle gaps. |
-| Narrow-level rate | `cycles_64x64_three_levels` reports the cycle count of a 64x64 three-level job but checks no limit against the stated rate for rows under 256 bytes. |
-| Top-level gaps | No top-level test yet injects errors in a later pass, pushes in the cycle a job starts with a full queue, or sets and clears an interrupt cause in one cycle. |
-| Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at slightly under one pixel per clock. |
-| CI time | `.ci/run` took about 12 minutes for lint, elab and test on an 8-core machine, plus the mutant run, in which mutant M24 alone needs about 15 minutes before the control testbench watchdog ends it. The aim is ten minutes in all. |
+| Narrow-level rate | `cycles_64x64_three_levels` measures 19,969 cycles against the bound of 19,131 that the datasheet (section 7) states for rows under 256 bytes (listed failing test). The bound was derived from the DMA rules before the run and has no term for the fill and drain of the pass datapath, which the microarchitecture puts at about 170 cycles a pass, so the miss may lie in the bound rather than the design. Not resolved. |
+| First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
+| Fill bandwidth at the top level | The first-pass worst case of 17 cycles per pixel assumes one beat per clock of fill bandwidth. Fills take the AR channel only in cycles with no channel read request, and no bound on their wait is proven or measured at the top level. |
+| Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
+| Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25 and M28 are proved equivalent by eqy. |
+| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. |
+| Layout | `make pnr` has laid out two of the eight units of the reduced build, both passing: the router and the register unit. The sequencer (19,400 cells), gradient (20,100), pyramid (8,800) and warp (45,000) units were not laid out for lack of time, and the DMA (52,400) and iteration (57,700) units would need more memory than a layout may take on the build machine. The unit layouts give every unit port the 600 ps budget of a chip port, so paths between units are not timed after layout, and no RAM macro tiling has been through placement yet. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| CI time | To be measured on the final run. |
+
