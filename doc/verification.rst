@@ -614,7 +614,7 @@ that holds them.
      - ``dv/model/tests.txt``
    * - Accuracy against float64
      - ``model_accuracy``
-     - ``dv/model/tests.txt``, known issue (section 7)
+     - ``dv/model/tests.txt``
    * - Reciprocal, exhaustive to 2^20 and random to 2^26
      - ``recip_exhaustive_barn_owl``, ``recip_random_little_egret``
      - ``dv/unit/recip/tests.txt``
@@ -936,40 +936,32 @@ function. The exclusions are listed below.
      - they are evaluated only at elaboration to choose the RAM tiling, so
        they never run in simulation
 
-The figures below were measured with the script of ``make coverage`` on the
-committed RTL, with two parallel jobs on a shared 8-core machine under heavy
-load. The run took 48 min. The exclusions of the RAM tiling functions and of
-the sequencer defaults were added after the run, and the same merged data was
-analysed again with them.
+The figures below were measured by ``make coverage`` in a run of ``.ci/run``
+on a clean clone of the committed design, with eight parallel jobs on a
+shared 8-core machine. The run took 13 min 11 s. Lines and branch arms are
+counted with the exclusions above, and the failing listed test
+``cycles_64x64_three_levels`` is left out of the merge.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 50 50
 
    * - Figure
-     - Without exclusions
-     - With exclusions
+     - Measured
    * - lines
-     - 89.97 % (879 of 977)
-     - 98.88 % (879 of 889)
+     - 98.89 % (891 of 901)
    * - branch arms
-     - 97.55 % (1076 of 1103)
-     - 98.99 % (1076 of 1087)
+     - 99.00 % (1092 of 1103)
    * - cover points reached
-     - 23 of 27
-     - 23 of 27
+     - every point, ``coverage: 31 passed, 0 failed``
 
-The run had 343 passing tests and one failing test,
-``cycles_64x64_three_levels``, which missed its cycle bound (19,969 cycles
-against 19,131) and was left out of the merge. Four cover points were never
-reached, so ``make coverage`` fails until they are. ``c_stages_6`` and
-``c_stages_7`` need a job on an 8-stage build whose iteration count leaves 6
-or 7 for the last pass of a level. ``c_result_window_error`` and
+``c_stages_6`` and ``c_stages_7`` are reached by ``one_level_iters_14`` and
+``one_level_iters_15`` on the 8-stage build. ``c_result_window_error`` and
 ``c_error_window`` cannot be reached by a top-level test of a correct design,
-because the sequencer derives every window from a validated descriptor.
-Window errors are reached in the control testbench, which injects them from
-its DMA model, and in the DMA testbench, where the cover module is not
-compiled in.
+because the sequencer derives every window from a validated descriptor. They
+are bound into ``sgof_seq`` and ``sgof_dma``, and are reached in the control
+testbench, which injects window errors from its DMA model, and in the DMA
+testbench.
 
 7 Known issues
 ==============
@@ -983,20 +975,6 @@ not bear out, are listed below.
 
    * - Check
      - Issue
-   * - ``model_accuracy``
-     - The maximum endpoint error exceeds 0.25 px on every scene of the fixed
-       set (0.56 to 1.08 px), while the mean target is met (0.009 px). The
-       pixels above the target lie within 8 px of the frame border, where the
-       warp leaves the frame. There the float64 algorithm is ill-conditioned:
-       it turns the rounding of the 8-bit pyramid levels 1 and 2 into errors
-       of 0.5 to 1 px, while the rounding of the flow alone, on a float
-       pyramid, stays below 0.12 px. Guard bits between the stages, round half
-       up, and more fractional bits of I2w were each run in the model and each
-       still misses. Only fractional bits in the stored pyramid levels brought
-       the maximum under the target, which changes the memory format of the
-       pyramid buffers. Without an 8 px border the maximum is 0.06 to 0.13 px.
-       The figures over the whole frame and without the border are printed
-       by ``model_accuracy`` in ``make test``.
    * - ``cycles_64x64_three_levels``
      - The 64x64 three-level job with 16 iterations took 19,969 cycles at a
        read latency of 100 against the bound of 19,131 cycles of section 5.3,
@@ -1005,8 +983,9 @@ not bear out, are listed below.
        pipeline latency of the chain, which the Sungrebe-OF
        Microarchitecture, section 3.2, puts at about 170 cycles with eight
        stages. Either the rate for rows under 256 bytes needs that term, or
-       the passes are slower than the DMA rules allow. The datasheet does not
-       yet state the rate.
+       the passes are slower than the DMA rules allow. The Sungrebe-OF
+       Interface Datasheet, section 7, states the bound as derived, and the
+       test stays listed until the cause is found.
 
 8 Formal proofs
 ===============

@@ -93,13 +93,14 @@ Each figure below names the make target that measured it.
 | Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.82 M | yes | `make perf` (perf_translate) |
 | Same, 4-degree rotation | 6.5 M | 3.83 M | yes | `make perf` (perf_rotate_4deg) |
 | Same, independent noise frames | 6.5 M | 3.82 M | yes | `make perf` (perf_noise_pair) |
-| Same, fixed accuracy scenes translation and rotation | 6.5 M | 3.82 M each | yes | `make perf` (perf_acc_translate, perf_acc_rotate) |
+| Same, the four fixed accuracy scenes | 6.5 M | 3.82 M each | yes | `make perf` (perf_acc_translate, perf_acc_rotate, perf_acc_zoom, perf_acc_mixed) |
 | DRAM bytes per level-0 pixel, 16 iterations, each scene above | 48 | 42.87 to 43.29 | yes | `make perf` |
 | DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 11.38 | yes | `make perf` (perf_bytes_8_iters) |
 | Mean endpoint error of the model against float64, fixed scenes, 1280x800 | 0.03 px | 0.0049 to 0.0050 px | yes | `make test` (model_accuracy) |
 | Maximum endpoint error of the model against float64, same | 0.25 px | 0.063 to 0.142 px | yes | `make test` (model_accuracy) |
 | Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes | `make test` (acc_*_320x200) |
-| Endpoint error of the engine's own flow, translation and rotation scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049, max 0.063 and 0.090 px | yes | `make perf` (perf_acc_translate, perf_acc_rotate) |
+| Endpoint error of the engine's own flow, fixed scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.063 to 0.142 px | yes | `make perf` (perf_acc_*) |
+| Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.89 % and 99.00 %, every cover point hit | yes | `make coverage` |
 | First-pass warp cycles per pixel, stated worst case 17 | | 1.05 (16-row random band), 2.93 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
