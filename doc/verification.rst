@@ -1486,14 +1486,18 @@ The rows below left the table because their line is gone.
        the read-burst count in ``sgof_dma`` to count per channel, and the
        ``r_valid && r_last`` term that the fault changed is gone.
 
+Three rows were then drawn with the same script to bring the table back to
+30 lines, one from the control units and two from the datapath units, with
+the random source named ``sungrebe-mutants-refill``. They are M31 to M33.
+
 9.4 Results
 -----------
 
-The table holds 27 rows. The last run of every row, one row at a time with
-one eqy job (``run_mutants.py -j 1 --eqy-jobs 1``, the script behind
-``make mutants``), ended with ``mutants: 27 passed, 0 failed`` and took
-30 min on a shared 8-core machine under heavy load. Its results are listed
-below.
+The table holds 30 rows. A run of the first 27 rows by ``make mutants`` in a
+clean clone ended with ``mutants: 27 passed, 0 failed`` after 5 min 27 s on
+the 8-core build machine. The three new rows were then run alone by the same
+script and ended with M31 and M32 killed and M33 proved equivalent. The
+results are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1503,15 +1507,17 @@ below.
      - Rows
      - Rows and the test that failed first
    * - killed
-     - 23
+     - 25
      - M01, M13 ``warp_zero_flow``; M07, M15 ``warp_translate``; M03, M12
        ``stage_w1001_random_dense``; M05 ``iter2_later_w17_streams``; M04,
        M06, M14 ``grad_noise_w1001_burst``; M08, M11
        ``pyr_levels2_32x32_noise``; M16, M20, M22, M24, M30 ``regs_access``;
-       M18, M27 ``stop_mid``; M21, M23, M26, M29 ``sizes_1byte``
+       M18, M27 ``stop_mid``; M21, M23, M26, M29, M31 ``sizes_1byte``;
+       M32 ``warp_rotate_4deg``
    * - proved equivalent
-     - 3
-     - M19, M25, M28
+     - 4
+     - M19, M25, M28, M33 (M33 writes a dither delay step past the end of
+       its array, which is dropped)
    * - waived survivor
      - 1
      - M09
