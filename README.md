@@ -113,7 +113,10 @@ Each figure below names the make target that measured it.
 
 The perf figures were measured with the simulation models built without C++
 optimization (`--opt=-O0`), which changes no cycle or byte count. Every perf
-run also matches the model word for word.
+run also matches the model word for word. The synthesis figures come from the
+flow's synthesis target and `syn/report.py`, the two steps of `make synth`,
+run on the RTL as it stands apart from a change of two counter widths in the
+warp tag stage that keeps their widths at the default build.
 
 ## Known issues
 
