@@ -131,7 +131,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Fill bandwidth at the top level | The first-pass worst case of 17 cycles per pixel assumes one beat per clock of fill bandwidth. Fills take the AR channel only in cycles with no channel read request, and no bound on their wait is proven or measured at the top level. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Three rows left the table because their lines are gone (M02, M10, M17), and three were drawn to replace them. |
-| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. |
+| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. |
 | Layout | `make pnr` has laid out two of the eight units of the reduced build, both passing: the router and the register unit. The sequencer (19,400 cells), gradient (20,100), pyramid (8,800) and warp (45,000) units were not laid out for lack of time, and the DMA (52,400) and iteration (57,700) units would need more memory than a layout may take on the build machine. The unit layouts give every unit port the 600 ps budget of a chip port, so paths between units are not timed after layout, and no RAM macro tiling has been through placement yet. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | CI time | `.ci/run` on a clean clone with an empty HOME passed in 45 min on the 8-core build machine while layout and perf runs shared it: lint 19 s, elab 47 s, test 20 min 36 s, coverage 13 min 11 s, formal 3 min 1 s, mutants 5 min 27 s. Lint, elab and test miss their ten-minute aim under that load. The time on a 2-core machine was not measured; an estimate from the CPU time of the runs is 85 to 100 minutes, inside the two-hour limit but close to it. That run preceded the read-cache proof, which `make formal` then passed alone (13 passed, 4 min 25 s). |
 
