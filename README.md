@@ -113,7 +113,10 @@ Each figure below names the make target that measured it.
 
 The perf figures were measured with the simulation models built without C++
 optimization (`--opt=-O0`), which changes no cycle or byte count. Every perf
-run also matches the model word for word. The synthesis figures come from the
+run also matches the model word for word. perf_translate, perf_acc_translate,
+perf_acc_rotate and perf_bytes_8_iters ran on the RTL before the last change
+of the cache bank addressing, and perf_rotate_4deg and perf_noise_pair gave
+the same counts before and after it. The synthesis figures come from the
 flow's synthesis target and `syn/report.py`, the two steps of `make synth`,
 run on the RTL as it stands apart from a change of two counter widths in the
 warp tag stage that keeps their widths at the default build.
