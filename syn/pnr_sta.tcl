@@ -50,3 +50,19 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min_max -corner $corner -format full_clock_expanded -digits 2
 }
 
+
+# Port paths at the slow corner, for the budget between units
+set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set data_pins [all_registers -data_pins]
+set clock_pins [all_registers -clock_pins]
+foreach {kind from to} [list in_reg $data_inputs $data_pins reg_out $clock_pins [all_outputs] \
+                          in_out $data_inputs [all_outputs]] {
+  set paths [find_timing_paths -path_delay max -corner WC -from $from -to $to]
+  if {[llength $paths] == 0} {
+    puts "sgof_pnr port $kind none"
+  } else {
+    set path [lindex $paths 0]
+    puts [format "sgof_pnr port %s %.2f %s %s" $kind [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  }
+}

@@ -23,6 +23,7 @@ import subprocess
 import sys
 
 CLOCK_PERIOD_PS = 2083.0
+PORT_PATHS = ("in_reg", "reg_out", "in_out")
 MARGIN_PS = 0.1 * CLOCK_PERIOD_PS
 CORNERS = ("WC", "BC")
 TOP = "sgof_top"
@@ -257,11 +258,12 @@ def seconds(text):
 
 
 def layout_figures(work, variant, unit, flow):
-    nickname = None
-    for candidate in sorted((work / "results/asap7").glob(f"sgof_{unit}_*")):
-        nickname = candidate.name
-    if nickname is None:
-        raise ReportError(f"no layout results for {unit} under {work}")
+    pattern = re.compile(rf"sgof_{unit}_w\d+_s\d+_l\d+")
+    found = [path.name for path in (work / "results/asap7").glob(f"sgof_{unit}_*")
+             if pattern.fullmatch(path.name)]
+    if len(found) != 1:
+        raise ReportError(f"expected one layout result for {unit} under {work}, found {len(found)}")
+    nickname = found[0]
     results = run_dir(work, "results", nickname, variant)
     reports = run_dir(work, "reports", nickname, variant)
     logs = run_dir(work, "logs", nickname, variant)
@@ -304,6 +306,13 @@ def layout_figures(work, variant, unit, flow):
                 raise ReportError(f"{unit}: no {check} slack at {corner} in {sta_log.name}")
             row[f"{check}_{corner}"] = (float(match.group(1)), float(match.group(2)))
 
+    # Worst port paths at the slow corner
+    for kind in PORT_PATHS:
+        match = re.search(rf"^sgof_pnr port {kind} (?:(none)|(-?[\d.]+) (\S+) (\S+))$", text, re.M)
+        if not match:
+            raise ReportError(f"{unit}: no {kind} port path in {sta_log.name}")
+        row[kind] = None if match.group(1) else (float(match.group(2)), match.group(3), match.group(4))
+
     # Run time and peak memory over the stage logs
     total = 0.0
     peak = 0
@@ -325,6 +334,38 @@ def layout_figures(work, variant, unit, flow):
                    and all(row[f"{check}_{corner}"][0] >= 0
                            for corner in CORNERS for check in ("max", "min")))
     return row
+
+
+def sdc_value(name):
+    text = need(pathlib.Path(__file__).parent / "constraints.sdc")
+    match = re.search(rf"^set {name}\s+([\d.]+)$", text, re.M)
+    if not match:
+        raise ReportError(f"no {name} in constraints.sdc")
+    return float(match.group(1))
+
+
+def print_ports(rows):
+    """A path from unit A into unit B meets the clock when the slack of A's
+    register-to-output path plus that of B's input-to-register path, both
+    taken against the port budgets, is at least the budgets' overlap."""
+    period = sdc_value("clock_period")
+    overlap = period - 50.0 - sdc_value("input_max") - sdc_value("output_max")
+    text = need(pathlib.Path(__file__).parent / "constraints.sdc")
+    if not re.search(r"^set_clock_uncertainty 50 ", text, re.M):
+        raise ReportError("clock uncertainty in constraints.sdc is not 50 ps")
+    print("Worst port paths at WC in ps against the port budgets (start and end)")
+    for row in rows:
+        for kind in PORT_PATHS:
+            path = row[kind]
+            shown = "none" if path is None else f"{path[0]:.2f} {path[1]} {path[2]}"
+            print(f"{row['unit']:10} {kind:8} {shown}")
+    outs = [row["reg_out"][0] for row in rows if row["reg_out"] is not None]
+    ins = [row["in_reg"][0] for row in rows if row["in_reg"] is not None]
+    if not outs or not ins:
+        raise ReportError("no port paths to combine")
+    margin = min(outs) + min(ins) - overlap
+    print(f"Worst register-to-register path between units, wires between units not counted: "
+          f"{min(outs):.2f} + {min(ins):.2f} - {overlap:.0f} = {margin:.2f} ps")
 
 
 def print_layout(rows):
@@ -383,6 +424,7 @@ def main():
         raise ReportError("pnr needs the list of units")
     rows = [layout_figures(work, args.variant, unit, flow) for unit in args.units]
     print_layout(rows)
+    print_ports(rows)
     return 0 if all(row["pass"] for row in rows) else 1
 
 
