@@ -57,4 +57,9 @@ endif
 # buffer limit on the input paths of the register unit.
 export HOLD_SLACK_MARGIN = 5
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
+# Macros are spaced 8 um apart but blocked only 1 um around, so that a clock
+# buffer that CTS puts at the centre of a group of macro clock pins can be
+# legalized in the channel. With 2 um halos and full blockage a buffer in the
+# middle of a 3 x 3 macro group of the warp unit was out of reach.
+export MACRO_PLACE_HALO    = 4 4
+export MACRO_BLOCKAGE_HALO = 1
