@@ -52,6 +52,11 @@ ifeq ($(SGOF_UNIT),route)
 export CORE_UTILIZATION = 8
 endif
 
+# The pyramid unit is mostly line RAM macros, whose halos do not fit a 40 % die
+ifeq ($(SGOF_UNIT),pyr)
+export CORE_UTILIZATION = 25
+endif
+
 # Hold is repaired with a margin, because extraction after detailed routing
 # can move the fast-corner hold slack below zero. A 20 ps margin runs into the
 # buffer limit on the input paths of the register unit.
