@@ -51,13 +51,10 @@ foreach corner $::env(CORNERS) {
 }
 
 
-# Port paths at the slow corner, for the budget between units
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-set data_pins [all_registers -data_pins]
-set clock_pins [all_registers -clock_pins]
-foreach {kind from to} [list in_reg $data_inputs $data_pins reg_out $clock_pins [all_outputs] \
-                          in_out $data_inputs [all_outputs]] {
-  set paths [find_timing_paths -path_delay max -corner WC -from $from -to $to]
+# Port paths at the slow corner, for the budget between units. Chip ports
+# keep the chip budget, so only ports that face another unit are listed.
+proc port_path {kind args} {
+  set paths [find_timing_paths -path_delay max -corner WC -sort_by_slack {*}$args]
   if {[llength $paths] == 0} {
     puts "sgof_pnr port $kind none"
   } else {
@@ -66,3 +63,21 @@ foreach {kind from to} [list in_reg $data_inputs $data_pins reg_out $clock_pins 
       [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
   }
 }
+
+set chip_ports [get_ports -quiet {rst_ni psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i
+                                  prdata_o pready_o pslverr_o irq_o m_axi_*}]
+set unit_inputs [delete_from_list [all_inputs] [concat [get_ports clk_i] $chip_ports]]
+set unit_outputs [delete_from_list [all_outputs] $chip_ports]
+if {[llength $unit_inputs] == 0 || [llength $unit_outputs] == 0} {
+  error "sgof_pnr: no ports that face another unit"
+}
+set data_pins [all_registers -data_pins]
+set clock_pins [all_registers -clock_pins]
+set macros [get_cells -quiet -filter "ref_name =~ fake*"]
+if {[llength $macros] > 0} {
+  set data_pins [concat $data_pins [get_pins -of_objects $macros -filter "direction == input"]]
+  set clock_pins [concat $clock_pins [get_pins -of_objects $macros -filter "name == clk"]]
+}
+port_path from_unit -from $unit_inputs -to $data_pins
+port_path to_unit -from $clock_pins -to $unit_outputs
+port_path through -from $unit_inputs -to $unit_outputs

@@ -23,7 +23,7 @@ import subprocess
 import sys
 
 CLOCK_PERIOD_PS = 2083.0
-PORT_PATHS = ("in_reg", "reg_out", "in_out")
+PORT_PATHS = ("from_unit", "to_unit", "through")
 MARGIN_PS = 0.1 * CLOCK_PERIOD_PS
 CORNERS = ("WC", "BC")
 TOP = "sgof_top"
@@ -345,27 +345,34 @@ def sdc_value(name):
 
 
 def print_ports(rows):
-    """A path from unit A into unit B meets the clock when the slack of A's
-    register-to-output path plus that of B's input-to-register path, both
-    taken against the port budgets, is at least the budgets' overlap."""
+    """Slacks of port paths are taken against the port budgets. A path from
+    unit A into unit B has at least the slack of A's path to the port plus
+    that of B's path from the port, less the overlap of the two budgets. A
+    path that also crosses a unit with a port-to-port path loses that unit's
+    port-to-port delay. Worst paths of every unit are combined, so the
+    figures are bounds, and the wires between units are not counted."""
     period = sdc_value("clock_period")
     overlap = period - 50.0 - sdc_value("input_max") - sdc_value("output_max")
     text = need(pathlib.Path(__file__).parent / "constraints.sdc")
     if not re.search(r"^set_clock_uncertainty 50 ", text, re.M):
         raise ReportError("clock uncertainty in constraints.sdc is not 50 ps")
-    print("Worst port paths at WC in ps against the port budgets (start and end)")
+    print("Worst paths from and to ports that face another unit, WC, slack in ps against the port budgets")
     for row in rows:
         for kind in PORT_PATHS:
             path = row[kind]
             shown = "none" if path is None else f"{path[0]:.2f} {path[1]} {path[2]}"
-            print(f"{row['unit']:10} {kind:8} {shown}")
-    outs = [row["reg_out"][0] for row in rows if row["reg_out"] is not None]
-    ins = [row["in_reg"][0] for row in rows if row["in_reg"] is not None]
+            print(f"{row['unit']:10} {kind:9} {shown}")
+    outs = [row["to_unit"][0] for row in rows if row["to_unit"] is not None]
+    ins = [row["from_unit"][0] for row in rows if row["from_unit"] is not None]
+    throughs = [row["through"][0] for row in rows if row["through"] is not None]
     if not outs or not ins:
         raise ReportError("no port paths to combine")
     margin = min(outs) + min(ins) - overlap
-    print(f"Worst register-to-register path between units, wires between units not counted: "
-          f"{min(outs):.2f} + {min(ins):.2f} - {overlap:.0f} = {margin:.2f} ps")
+    print(f"Between two units, at least: {min(outs):.2f} + {min(ins):.2f} - {overlap:.0f} = {margin:.2f} ps")
+    if throughs:
+        chain = margin + min(throughs) - overlap
+        print(f"Through one more unit, at least: {margin:.2f} + {min(throughs):.2f} - {overlap:.0f} "
+              f"= {chain:.2f} ps")
 
 
 def print_layout(rows):
