@@ -3,14 +3,9 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-
 # Timed against the constraints of the repository, not the copy in the run
-set data_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
-unset_input_delay $data_inputs
-unset_output_delay [all_outputs]
-delete_clock [all_clocks]
-read_sdc $::env(SDC_FILE)
+file copy -force $::env(SDC_FILE) $::env(RESULTS_DIR)/sgof_signoff.sdc
+load_design 6_final.odb sgof_signoff.sdc
 set_propagated_clock [all_clocks]
 
 # Extracted parasitics when the flow wrote them, else global-route estimates
