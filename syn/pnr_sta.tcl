@@ -36,6 +36,16 @@ foreach net [$block getNets] {
 }
 puts "sgof_pnr nets $nets unrouted $unrouted"
 
+# Power grid connectivity and area
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} message]} {
+    puts "sgof_pnr power $net fail"
+  } else {
+    puts "sgof_pnr power $net pass"
+  }
+}
+report_design_area
+
 # Worst slack and total negative slack per corner
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]

@@ -9,7 +9,7 @@
 
 Every line of a report that is read must parse. A missing report, section or
 figure, an unparsed line or a failed timing run ends the script with an error.
-A layout that misses its pass rule (every net routed, no router DRC
+A layout that misses its pass rule (every net routed, power grid connected, no router DRC
 violation, no negative setup or hold slack at any corner) is printed as FAIL
 and ends the script with status 1.
 """
@@ -270,15 +270,6 @@ def layout_figures(work, variant, unit, flow):
     figures = synth_figures(reports, flow)
     row = {"unit": unit, "cells": figures["cells"], "macros": figures["macros"]}
 
-    # Area after layout
-    finish = need(logs / "6_report.log")
-    areas = re.findall(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", finish, re.M)
-    if not areas:
-        raise ReportError(f"{unit}: no design area in 6_report.log")
-    area = areas[-1]
-    row["area_um2"] = float(area[0])
-    row["utilization"] = float(area[1])
-
     # Router violations after the last iteration
     route_log = need(logs / "5_2_route.log")
     counts = re.findall(r"^\[INFO DRT-0199\]\s+Number of violations = (\d+)\.$", route_log, re.M)
@@ -298,6 +289,16 @@ def layout_figures(work, variant, unit, flow):
     if not parasitics:
         raise ReportError(f"{unit}: no parasitics line in {sta_log.name}")
     row["parasitics"] = parasitics.group(1)
+    areas = re.findall(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.$", text, re.M)
+    if not areas:
+        raise ReportError(f"{unit}: no design area in {sta_log.name}")
+    row["area_um2"] = float(areas[-1][0])
+    row["utilization"] = float(areas[-1][1])
+    for net in ("VDD", "VSS"):
+        match = re.search(rf"^sgof_pnr power {net} (pass|fail)$", text, re.M)
+        if not match:
+            raise ReportError(f"{unit}: no power grid check of {net} in {sta_log.name}")
+        row[f"power_{net}"] = match.group(1) == "pass"
     for corner in CORNERS:
         for check in ("max", "min"):
             match = re.search(rf"^sgof_pnr slack {corner} {check} worst (-?[\d.]+) tns (-?[\d.]+)$",
@@ -330,7 +331,7 @@ def layout_figures(work, variant, unit, flow):
             peak = max(peak, int(match.group("kb")))
     row["hours"] = total / 3600
     row["peak_gb"] = peak / 1024 / 1024
-    row["pass"] = (row["unrouted"] == 0 and row["drc"] == 0
+    row["pass"] = (row["unrouted"] == 0 and row["drc"] == 0 and row["power_VDD"] and row["power_VSS"]
                    and all(row[f"{check}_{corner}"][0] >= 0
                            for corner in CORNERS for check in ("max", "min")))
     return row
@@ -378,13 +379,15 @@ def print_ports(rows):
 def print_layout(rows):
     print("Worst slack and TNS in ps per check and corner; hours and peak memory over the flow steps")
     print(f"{'unit':6} {'cells':>6} {'macros':>6} {'area_um2':>8} {'routed':6} {'drc':>4}  "
-          f"{'setup_WC':>14} {'hold_WC':>14} {'setup_BC':>14} {'hold_BC':>14} {'hours':>5} {'peak_GB':>7} result")
+          f"{'setup_WC':>14} {'hold_WC':>14} {'setup_BC':>14} {'hold_BC':>14} {'power':5} {'hours':>5} "
+          f"{'peak_GB':>7} result")
     for row in rows:
         cells = [f"{row[key][0]:.2f}/{row[key][1]:.2f}" for key in ("max_WC", "min_WC", "max_BC", "min_BC")]
         routed = "yes" if row["unrouted"] == 0 else f"no({row['unrouted']})"
+        power = "ok" if row["power_VDD"] and row["power_VSS"] else "open"
         print(f"{row['unit']:6} {row['cells']:6} {row['macros']:6} {row['area_um2']:8.0f} {routed:6} "
               f"{row['drc']:4}  {cells[0]:>14} {cells[1]:>14} {cells[2]:>14} {cells[3]:>14} "
-              f"{row['hours']:5.2f} {row['peak_gb']:7.2f} {'pass' if row['pass'] else 'FAIL'}")
+              f"{power:5} {row['hours']:5.2f} {row['peak_gb']:7.2f} {'pass' if row['pass'] else 'FAIL'}")
 
 
 # -----------------------------------------------------------------------------
