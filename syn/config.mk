@@ -57,13 +57,6 @@ ifeq ($(SGOF_UNIT),pyr)
 export CORE_UTILIZATION = 25
 endif
 
-# The warp unit's small macros end up in tight groups. With 8 um channels the
-# power grid, which keeps its straps 2 um off every macro, left row pieces
-# in some channels without a ground strap, so its macros are spaced 12 um.
-ifeq ($(SGOF_UNIT),warp)
-export MACRO_PLACE_HALO = 6 6
-endif
-
 # Hold is repaired with a margin, because extraction after detailed routing
 # can move the fast-corner hold slack below zero. A 20 ps margin runs into the
 # buffer limit on the input paths of the register unit.
@@ -75,3 +68,9 @@ export PLACE_DENSITY    = 0.55
 # middle of a 3 x 3 macro group of the warp unit was out of reach.
 export MACRO_PLACE_HALO    = 4 4
 export MACRO_BLOCKAGE_HALO = 1
+
+# The clock wire to a gradient unit macro came out 8 ps faster after detailed
+# routing than the estimate that hold repair used, so its margin is wider
+ifeq ($(SGOF_UNIT),grad)
+export HOLD_SLACK_MARGIN = 20
+endif
