@@ -331,11 +331,14 @@ configuration (``syn/config.mk``) and the one constraint file
 Setting                Value
 =====================  ========================================================
 Clock                  2083 ps (480 MHz), 50 ps uncertainty
-Port delays            600 ps max and 50 ps min on every input and output
-Frontend               slang, hierarchical synthesis, no ABC pass
+Port delays            600 ps max and 50 ps min on every input and output,
+                       from the clock at a flop of the design
+Frontend               slang, hierarchical synthesis, ABC for cell mapping only
 Corners                WC (RVT slow libraries) and BC (RVT fast libraries)
-Placement              40 % core utilization, density 0.55, 2 um macro halo
-Hold repair            20 ps margin
+Placement              40 % core utilization (pyramid unit 25 %, router 8 %),
+                       density 0.55
+Macros                 8 um apart, placement blocked 1 um around each
+Hold repair            5 ps margin
 RAM macros             single-port fakeram and register-file macros
 =====================  ========================================================
 
@@ -357,21 +360,39 @@ Before placement only data pins are timed, because the reset is not buffered
 until the layout. ``make synth`` lists every endpoint with less than 208 ps
 (10 % of the period) of setup slack, grouped by the units of its start and
 end points. ``make pnr`` passes when every net is routed, the router reports
-no DRC violation and no setup or hold slack is negative at either corner.
+no DRC violation, every cell reaches both supply nets of the power grid and
+no setup or hold slack is negative at either corner.
 
 7.2 Unit layouts
 ----------------
 
-The reduced build synthesizes to about 250,000 cells. At about 30,000 cells an
-hour and 18 GB for 60,000 cells, it cannot be routed in one piece on the build
-machine, so it is laid out unit by unit. Each unit sits behind a wrapper that
-only turns its interface ports into flat ports, and is laid out from the same
-configuration and constraints as the whole design. Every unit port therefore
-gets the 600 ps budget of a chip port. A path that crosses units is timed as
-two budgeted halves, not end to end, so the unit layouts do not replace a
-timing run of the assembled design. The iteration unit (about 56,000 cells
-at NUM_STAGES 2) can also be laid out one stage at a time behind its own
-wrapper.
+The reduced build synthesizes to about 218,000 cells. Detailed routing of the
+warp unit alone (45,000 cells) peaked at 18.3 GB, so the build cannot be routed
+in one piece on the 23 GB build machine, and it is laid out unit by unit. Each
+unit sits behind a wrapper that only turns its interface ports into flat
+ports, and is laid out from the same configuration and constraints as the
+whole design. The iteration unit can also be laid out one stage at a time
+behind its own wrapper (about 27,000 cells a stage at NUM_STAGES 2).
+
+Every unit port gets the 600 ps budget of a chip port. Port delays are taken
+from the clock at one flop of the unit (the first flop that the timer lists).
+The chip clock tree is balanced, so the flops beyond a port see the clock at
+about the same time, and both halves of a path between units start from the
+same edge at every corner. A fixed latency for the port clock cannot do this,
+because the insertion delay of a unit is about twice as long at the slow
+corner as at the fast one.
+
+``syn/pnr_sta.tcl`` times each finished layout against the constraint file
+of the repository, with the extracted parasitics. It also gives, per unit,
+the worst path from a port that faces another unit, the worst path to such a
+port and the worst port-to-port path, each as slack against the port
+budgets. A path from unit A into unit B has at least the slack of A's path to
+the port plus that of B's path from the port, less the 833 ps by which the
+two budgets overlap (2083 - 50 - 600 - 600). ``syn/report.py`` combines the
+worst of every unit into such a bound, and into a second one for a path that
+also crosses a unit port to port (the router). The bounds leave out the
+wires between units and any skew between the trees of two units, so they do
+not replace a timing run of the assembled design.
 
 7.3 RAM tiling
 --------------
@@ -410,8 +431,7 @@ RAM               Tiling                          Area um2    Before um2
 7.4 Results
 -----------
 
-The figures below were measured with the make target named in each row. A
-unit layout that was not run is listed as such.
+The figures below were measured with the make target named in each row.
 
 ==========================================  ==============================  ===========
 Figure                                      Result                          Make target
@@ -420,17 +440,49 @@ Cells, default build                        422,767                         make
 RAM macros, default build                   170, 79,626 um2 outline         make synth
 Setup slack, default build, slow corner     +349.3 ps, no endpoint under    make synth
                                             208 ps
-Router unit layout                          routed, 0 DRC, setup +301.4     make pnr
-                                            and hold +49.4 ps at WC, setup
-                                            +572.0 and hold +19.3 ps at BC
-Register unit layout                        routed, 0 DRC, setup +191.4     make pnr
-                                            and hold +56.2 ps at WC, setup
-                                            +531.2 and hold +0.2 ps at BC
-Sequencer, gradient, pyramid, warp layouts  not run                         make pnr
-DMA and iteration unit layouts              not run, about 52,000 and       make pnr
-                                            58,000 cells need more than
-                                            the 10 GB a run may take here
 One-level 16x16 job on the gate netlist     DONE after 539 cycles, flow     make gate
                                             matches the model, control
                                             outputs known after reset
 ==========================================  ==============================  ===========
+
+The unit layouts of the reduced build are listed below, with slack in ps at
+the slow (WC) and fast (BC) corners as read by ``syn/report.py`` from the
+timing run of each layout.
+
+=======  ======  ======  ==================  ==================  ============================
+Unit     Cells   Macros  WC setup / hold     BC setup / hold     Result
+=======  ======  ======  ==================  ==================  ============================
+route    868     0       +298.2 / +50.0      +569.6 / +8.8       pass
+regs     13,549  0       +191.4 / +56.2      +531.2 / +0.2       pass
+pyr      9,253   20      +632.7 / +34.9      +738.6 / +3.4       pass
+seq      19,437  0       +422.7 / +24.8      +725.7 / +4.1       pass
+grad     20,276  6       +311.0 / +34.8      +672.4 / -3.5       fail, hold on one macro input
+warp     46,401  56      +80.0 / +57.9       +773.1 / +3.9       fail, two buffers without
+                                                                 a ground connection
+dma      52,400  22      not laid out                            more memory than the machine
+iter     57,700  20      not laid out                            more memory than the machine
+=======  ======  ======  ==================  ==================  ============================
+
+Every layout that ran is routed with no DRC violation. Detailed routing took
+the most memory of any step: 1.4 to 7.0 GB for the units up to 20,000 cells
+and 18.3 GB for the warp unit. The register unit's layout was made with an
+earlier constraint file that took port delays from the ideal clock edge, and
+the warp unit's with one that gave the port clock a fixed latency of 250 ps;
+both are timed here against the current file. The cell counts of the DMA and
+iteration units are from synthesis.
+
+The gradient unit fails by 3.5 ps because the clock wire of one line RAM
+macro is faster after detailed routing than the estimate that hold repair
+worked from, so the configuration now repairs its hold with a 20 ps margin.
+The figures in the table are from the run with the 5 ps margin, and the run
+with 20 ps has not been completed.
+The warp unit's failure lies in its groups of small macros. The power grid
+keeps its straps 2 um away from every macro, so a channel of 8 um between two
+macros can hold a row piece that no ground strap crosses, and two buffers
+were placed in one.
+
+From the port paths of the laid-out units, a path between two units has at
+least -118 ps of slack, set by the warp unit's path from ``coarse_valid_i``
+to a RAM enable (80 ps against its budget), and at least +448 ps without the
+warp unit. Through the router or the register unit port to port the bound
+drops by a further 535 ps.
