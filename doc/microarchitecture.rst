@@ -473,9 +473,11 @@ iteration units are from synthesis.
 
 The gradient unit fails by 3.5 ps because the clock wire of one line RAM
 macro is faster after detailed routing than the estimate that hold repair
-worked from, so the configuration now repairs its hold with a 20 ps margin.
-The figures in the table are from the run with the 5 ps margin, and the run
-with 20 ps has not been completed.
+worked from. A second run with a 20 ps repair margin stopped in CTS at the
+flow's limit of hold buffers (4,339 inserted), because the clock reaches the
+line RAM macros later than the flops that feed them and the macros need 50 ps
+of hold, so about 2,800 flop-to-macro inputs need up to 68 ps more delay
+each. The table holds the first run.
 The warp unit's failure lies in its groups of small macros. The power grid
 keeps its straps 2 um away from every macro, so a channel of 8 um between two
 macros can hold a row piece that no ground strap crosses, and two buffers

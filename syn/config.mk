@@ -68,9 +68,3 @@ export PLACE_DENSITY    = 0.55
 # middle of a 3 x 3 macro group of the warp unit was out of reach.
 export MACRO_PLACE_HALO    = 4 4
 export MACRO_BLOCKAGE_HALO = 1
-
-# The clock wire to a gradient unit macro came out 8 ps faster after detailed
-# routing than the estimate that hold repair used, so its margin is wider
-ifeq ($(SGOF_UNIT),grad)
-export HOLD_SLACK_MARGIN = 20
-endif
