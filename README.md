@@ -120,7 +120,10 @@ of the cache bank addressing, and perf_rotate_4deg and perf_noise_pair gave
 the same counts before and after it. The synthesis figures come from the
 flow's synthesis target and `syn/report.py`, the two steps of `make synth`,
 run on the RTL as it stands apart from a change of two counter widths in the
-warp tag stage that keeps their widths at the default build.
+warp tag stage that keeps their widths at the default build. The netlist was
+timed again against the current constraint file, which takes port delays
+from the clock at a flop, and gave the same slack. `make gate` was run on the
+RTL as it stands.
 
 ## Known issues
 
