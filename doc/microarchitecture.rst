@@ -457,7 +457,7 @@ regs     13,549  0       +191.4 / +56.2      +531.2 / +0.2       pass
 pyr      9,253   20      +632.7 / +34.9      +738.6 / +3.4       pass
 seq      19,437  0       +422.7 / +24.8      +725.7 / +4.1       pass
 grad     20,276  6       +311.0 / +34.8      +672.4 / -3.5       fail, hold on one macro input
-warp     46,401  56      +80.0 / +57.9       +773.1 / +3.9       fail, two buffers without
+warp     46,401  56      +90.7 / +20.1       +797.6 / +3.5       fail, two buffers without
                                                                  a ground connection
 dma      52,400  22      not laid out                            more memory than the machine
 iter     57,700  20      not laid out                            more memory than the machine
@@ -465,10 +465,9 @@ iter     57,700  20      not laid out                            more memory tha
 
 Every layout that ran is routed with no DRC violation. Detailed routing took
 the most memory of any step: 1.4 to 7.0 GB for the units up to 20,000 cells
-and 18.3 GB for the warp unit. The register unit's layout was made with an
+and 18.2 GB for the warp unit. The register unit's layout was made with an
 earlier constraint file that took port delays from the ideal clock edge, and
-the warp unit's with one that gave the port clock a fixed latency of 250 ps;
-both are timed here against the current file. The cell counts of the DMA and
+is timed here against the current file. The cell counts of the DMA and
 iteration units are from synthesis.
 
 The gradient unit fails by 3.5 ps because the clock wire of one line RAM
@@ -478,13 +477,16 @@ flow's limit of hold buffers (4,339 inserted), because the clock reaches the
 line RAM macros later than the flops that feed them and the macros need 50 ps
 of hold, so about 2,800 flop-to-macro inputs need up to 68 ps more delay
 each. The table holds the first run.
-The warp unit's failure lies in its groups of small macros. The power grid
-keeps its straps 2 um away from every macro, so a channel of 8 um between two
-macros can hold a row piece that no ground strap crosses, and two buffers
-were placed in one.
+The warp unit's failure lies in its groups of small macros. Its first run
+stopped in CTS, because a clock buffer at the centre of a 3 x 3 group could
+not be legalized, and the macros were then spaced 8 um apart with channels
+open to placement. The power grid keeps its straps 2 um away from every
+macro, so such a channel can hold a row piece that no ground strap crosses.
+The second and third runs (the third on the current constraint file) both
+placed two buffers in one, and the table holds the third.
 
 From the port paths of the laid-out units, a path between two units has at
-least -118 ps of slack, set by the warp unit's path from ``coarse_valid_i``
-to a RAM enable (80 ps against its budget), and at least +448 ps without the
-warp unit. Through the router or the register unit port to port the bound
+least -64 ps of slack, set by the warp unit's path from ``coarse_valid_i``
+to a RAM address (133 ps against its budget), and at least +448 ps without
+the warp unit. Through the router or the register unit port to port the bound
 drops by a further 535 ps.
