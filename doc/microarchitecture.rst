@@ -372,7 +372,7 @@ configuration (``syn/config.mk``) and the one constraint file
 Setting                Value
 =====================  ========================================================
 Clock                  2083 ps (480 MHz), 50 ps uncertainty
-Port delays            600 ps max and 50 ps min on every input and output,
+Port delays            600 ps max and 0 ps min on every input and output,
                        from the clock at a flop of the design
 Frontend               slang, hierarchical synthesis, ABC for cell mapping only
 Corners                WC (RVT slow libraries) and BC (RVT fast libraries)

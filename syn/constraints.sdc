@@ -4,9 +4,15 @@
 
 set clock_period 2083
 set input_max    600
-set input_min    50
 set output_max   600
-set output_min   50
+
+# Minimum delays are one contract between units laid out apart. An output
+# guarantees that it changes no earlier than the clock edge at its flops
+# (output minimum 0, so its hold requirement is the edge plus uncertainty),
+# and an input assumes no more than that (input minimum 0). Each side keeps
+# its own 50 ps uncertainty for the skew between the two clock trees.
+set input_min    0
+set output_min   0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
