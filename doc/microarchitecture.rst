@@ -372,8 +372,8 @@ configuration (``syn/config.mk``) and the one constraint file
 Setting                Value
 =====================  ========================================================
 Clock                  2083 ps (480 MHz), 50 ps uncertainty
-Port delays            600 ps max and 0 ps min on every input and output,
-                       from the clock at a flop of the design
+Port delays            600 ps max on every port, 50 ps min on inputs and 0 ps
+                       min on outputs, from the clock at a flop of the design
 Frontend               slang, hierarchical synthesis, ABC for cell mapping only
 Corners                WC (RVT slow libraries) and BC (RVT fast libraries)
 Placement              40 % core utilization (pyramid unit 25 %, rest of the

@@ -6,12 +6,13 @@ set clock_period 2083
 set input_max    600
 set output_max   600
 
-# Minimum delays are one contract between units laid out apart. An output
-# guarantees that it changes no earlier than the clock edge at its flops
-# (output minimum 0, so its hold requirement is the edge plus uncertainty),
-# and an input assumes no more than that (input minimum 0). Each side keeps
-# its own 50 ps uncertainty for the skew between the two clock trees.
-set input_min    0
+# Minimum delays are one hold contract between units laid out apart. The hold
+# check at an output includes the clock uncertainty, so an output minimum of 0
+# makes every output change no earlier than 50 ps after the edge, and that is
+# what the input minimum of 50 assumes. A path between two units then keeps one
+# 50 ps uncertainty for the skew between their clock trees, as a path inside a
+# unit does.
+set input_min    50
 set output_min   0
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
