@@ -29,8 +29,6 @@ module sgof_iter_chk
     input logic                       admit,
     input logic                       send_pad,
     input logic      [           1:0] head_state,
-    input logic                       head_valid_q,
-    input beat_t                      head_beat_q,
     input logic      [NUM_STAGES-1:0] active,
     input logic                       stage_in_valid [NUM_STAGES],
     input beat_t                      stage_in_beat  [NUM_STAGES],
@@ -99,7 +97,7 @@ module sgof_iter_chk
       last_flushed_q <= 1'b0;
     end else begin
       admitted_q  <= admitted_q + 32'(admit);
-      pads_sent_q <= pads_sent_q + 32'(head_valid_q && head_beat_q.pad);
+      pads_sent_q <= pads_sent_q + 32'(send_pad);
       beats_q     <= beats_q + 32'(beat);
       takes_q     <= takes_q + 32'(flow_credit_take);
       written_q   <= written_q + 32'(flow_out_valid);
@@ -174,27 +172,60 @@ module sgof_iter_chk
   a_quiet_outside_level :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !level_pass |-> (active == '0) && !flow_in_ready);
 
-  a_first_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cfg.kind == PassFirst) && active[0]
-      |-> (stage_in_valid[0] == in_valid) && (!in_valid || (stage_in_beat[0] == in_beat)));
+  // Every link of the chain is one register, cleared by a flush. The inputs
+  // of each link are kept in the checker a cycle for the comparison.
+  logic  link_open_q  [NUM_STAGES];
+  logic  link_valid_q [NUM_STAGES];
+  beat_t link_beat_q  [NUM_STAGES];
+  logic  link_pad_q;
 
-  a_later_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (cfg.kind == PassLater) && active[0]
-      |-> (stage_in_valid[0] == head_valid_q)
-      && (!head_valid_q || (stage_in_beat[0] == head_beat_q)));
+  always_ff @(posedge clk_i) begin
+    link_pad_q <= send_pad;
+  end
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_stage
 
-    a_inactive_quiet :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !active[stage] |-> !stage_in_valid[stage]);
+    logic  link_valid;
+    beat_t link_beat;
 
-    if (stage > 0) begin : g_chain
+    if (stage == 0) begin : g_head
+      assign link_valid = (cfg.kind == PassFirst) ? in_valid : beat;
+      assign link_beat  = in_beat;
+    end else begin : g_chain
+      assign link_valid = stage_out_valid[stage-1];
+      assign link_beat  = stage_out_beat[stage-1];
+    end
+
+    always_ff @(posedge clk_i) begin
+      link_open_q[stage]  <= rst_ni && active[stage] && !pass_flush;
+      link_valid_q[stage] <= link_valid;
+      link_beat_q[stage]  <= link_beat;
+    end
+
+    a_inactive_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !active[stage] |=> !stage_in_valid[stage]);
+
+    a_flush_quiet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) pass_flush |=> !stage_in_valid[stage]);
+
+    a_link_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_open_q[stage] |-> stage_in_valid[stage] == link_valid_q[stage]);
+
+    if (stage == 0) begin : g_head_beat
+      a_first_source :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          link_open_q[stage] && stage_in_valid[stage] && (cfg.kind == PassFirst)
+          |-> stage_in_beat[stage] == link_beat_q[stage]);
+
+      a_later_pad :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          link_open_q[stage] && stage_in_valid[stage] && (cfg.kind == PassLater)
+          |-> stage_in_beat[stage].pad == link_pad_q);
+    end else begin : g_chain_beat
       a_chain_exact :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          active[stage] |-> (stage_in_valid[stage] == stage_out_valid[stage-1])
-          && (!stage_in_valid[stage] || (stage_in_beat[stage] == stage_out_beat[stage-1])));
+          link_open_q[stage] && stage_in_valid[stage] |-> stage_in_beat[stage] == link_beat_q[stage]);
     end
 
   end
@@ -229,26 +260,24 @@ bind sgof_iter_head sgof_iter_chk #(
     .pass_flush      (pass_flush),
     .in_valid        (in.valid),
     .in_beat         (in.beat),
-    .flow_in_valid   (flow_in.valid),
-    .flow_in_ready   (flow_in.ready),
-    .flow_in_eol     (flow_in.eol),
-    .flow_in_eof     (flow_in.eof),
-    .rec_in_valid    (rec_in.valid),
-    .rec_in_ready    (rec_in.ready),
-    .rec_in_eol      (rec_in.eol),
-    .rec_in_eof      (rec_in.eof),
+    .flow_in_valid   (flow_q.valid),
+    .flow_in_ready   (flow_q.ready),
+    .flow_in_eol     (flow_q.eol),
+    .flow_in_eof     (flow_q.eof),
+    .rec_in_valid    (rec_q.valid),
+    .rec_in_ready    (rec_q.ready),
+    .rec_in_eol      (rec_q.eol),
+    .rec_in_eof      (rec_q.eof),
     .flow_out_valid  (flow_out.valid),
     .flow_out_ready  (flow_out.ready),
-    .flow_credit_ok  (flow_credit_ok_i),
-    .flow_credit_take(flow_credit_take_o),
+    .flow_credit_ok  (flow_credit_ok),
+    .flow_credit_take(flow_credit_take),
     .admit           (admit),
     .send_pad        (send_pad),
     .head_state      (head_state_q),
-    .head_valid_q    (head_valid_q),
-    .head_beat_q     (head_beat_q),
     .active          (active),
-    .stage_in_valid  (stage_in_valid),
-    .stage_in_beat   (stage_in_beat),
+    .stage_in_valid  (chain_valid_q),
+    .stage_in_beat   (chain_beat_q),
     .stage_out_valid (stage_out_valid),
     .stage_out_beat  (stage_out_beat)
 );

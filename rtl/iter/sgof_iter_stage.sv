@@ -82,11 +82,54 @@ module sgof_iter_stage
     return table_row[col];
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Port registers
+  // ---------------------------------------------------------------------------
+  // Pass control and beats enter through flops, so no port reaches a RAM pin
+  // and the stage runs a cycle behind its ports.
+  sgof_pass_if pass_q ();
+
+  logic       in_valid_q;
+  flow_word_t in_flow_q;
+  record_t    in_rec_q;
+  logic [3:0] dither_step_q;
+
+  sgof_pass_reg u_pass_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .in    (pass),
+      .out   (pass_q),
+      .open_o()
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pass_q.flush) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= in.valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      dither_step_q <= '0;
+    end else begin
+      dither_step_q <= iteration_i[3:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in.valid) begin
+      in_flow_q <= in.beat.flow;
+      in_rec_q  <= in.beat.rec;
+    end
+  end
+
   pass_cfg_t cfg;
   logic      clear;
 
-  assign cfg   = pass.cfg;
-  assign clear = pass.start || pass.flush;
+  assign cfg   = pass_q.cfg;
+  assign clear = pass_q.start || pass_q.flush;
 
   // ---------------------------------------------------------------------------
   // Beat position
@@ -112,14 +155,14 @@ module sgof_iter_stage
   assign center_y = $signed({1'b0, row_q}) - (wrap_col ? PosW'(2) : PosW'(1));
   assign emit_a   = !center_y[PosW-1];
   assign real_a   = emit_a && (center_y < $signed({2'b00, cfg.height}));
-  assign dither_a = bayer(center_y[1:0] + iteration_i[1:0], center_x[1:0] + iteration_i[3:2]);
+  assign dither_a = bayer(center_y[1:0] + dither_step_q[1:0], center_x[1:0] + dither_step_q[3:2]);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       col_q      <= '0;
       row_q      <= '0;
       odd_beat_q <= 1'b0;
-    end else if (in.valid) begin
+    end else if (in_valid_q) begin
       odd_beat_q <= !odd_beat_q;
       if (col_q == last_col) begin
         col_q <= '0;
@@ -153,9 +196,9 @@ module sgof_iter_stage
       .clear_i    (clear),
       .last_addr_i(row_last_addr),
       .odd_delay_i(cfg.width[0]),
-      .valid_i    (in.valid),
+      .valid_i    (in_valid_q),
       .odd_beat_i (odd_beat_q),
-      .item_i     (in.beat.flow),
+      .item_i     (in_flow_q),
       .ram_en_o   (rows_ram_en),
       .item_o     (rows_out)
   );
@@ -170,9 +213,9 @@ module sgof_iter_stage
       .clear_i    (clear),
       .last_addr_i(rec_last_addr),
       .odd_delay_i(!cfg.width[0]),
-      .valid_i    (in.valid),
+      .valid_i    (in_valid_q),
       .odd_beat_i (odd_beat_q),
-      .item_i     (in.beat.rec),
+      .item_i     (in_rec_q),
       .ram_en_o   (rec_ram_en),
       .item_o     (rec_out)
   );
@@ -191,15 +234,15 @@ module sgof_iter_stage
   flow_word_t       flow_b;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || pass.flush) begin
+    if (!rst_ni || pass_q.flush) begin
       valid_b <= 1'b0;
     end else begin
-      valid_b <= in.valid;
+      valid_b <= in_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in.valid) begin
+    if (in_valid_q) begin
       emit_b   <= emit_a;
       real_b   <= real_a;
       left_b   <= (center_x == '0);
@@ -207,7 +250,7 @@ module sgof_iter_stage
       top_b    <= (center_y == '0);
       bottom_b <= (center_y == $signed({2'b00, last_row}));
       dither_b <= dither_a;
-      flow_b   <= in.beat.flow;
+      flow_b   <= in_flow_q;
     end
   end
 
@@ -243,7 +286,7 @@ module sgof_iter_stage
   logic              bottom_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || pass.flush) begin
+    if (!rst_ni || pass_q.flush) begin
       emit_q <= '0;
       live_q <= '0;
     end else begin

@@ -26,18 +26,18 @@ module sgof_iter_stage_chk
     input logic      rate_product_en
 );
 
-  // Cycles from an input beat to the output beat it produces
-  localparam int unsigned Latency = 19;
+  // Cycles from an input beat at the port to the output beat it produces
+  localparam int unsigned Latency = 20;
 
-  // Cycles from an input beat to the enables of its centre pixel
-  localparam int unsigned AvgOperandDelay = 4;
-  localparam int unsigned AvgProductDelay = 5;
-  localparam int unsigned GradOperandDelay = 7;
-  localparam int unsigned GradProductDelay = 8;
-  localparam int unsigned NumerOperandDelay = 10;
-  localparam int unsigned NumerProductDelay = 11;
-  localparam int unsigned RateOperandDelay = 14;
-  localparam int unsigned RateProductDelay = 15;
+  // Cycles from an input beat at the port to the enables of its centre pixel
+  localparam int unsigned AvgOperandDelay = 5;
+  localparam int unsigned AvgProductDelay = 6;
+  localparam int unsigned GradOperandDelay = 8;
+  localparam int unsigned GradProductDelay = 9;
+  localparam int unsigned NumerOperandDelay = 11;
+  localparam int unsigned NumerProductDelay = 12;
+  localparam int unsigned RateOperandDelay = 15;
+  localparam int unsigned RateProductDelay = 16;
 
   logic [31:0] in_count_q;
   logic [31:0] out_count_q;
@@ -100,11 +100,12 @@ module sgof_iter_stage_chk
   // ---------------------------------------------------------------------------
   // RAM enables and flush
   // ---------------------------------------------------------------------------
+  // The RAMs see a beat in the cycle after it reaches the port
   a_rows_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_ram_en |-> in_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_ram_en |-> $past(in_valid));
 
   a_rec_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ram_en |-> in_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ram_en |-> $past(in_valid));
 
   // ---------------------------------------------------------------------------
   // Multiplier operand and product enables
@@ -189,8 +190,8 @@ bind sgof_iter_stage sgof_iter_stage_chk u_sgof_iter_stage_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .cfg             (cfg),
-    .pass_start      (pass.start),
-    .pass_flush      (pass.flush),
+    .pass_start      (pass_q.start),
+    .pass_flush      (pass_q.flush),
     .in_valid        (in.valid),
     .in_beat         (in.beat),
     .out_valid       (out.valid),

@@ -71,6 +71,18 @@ module sgof_route
   assign next_later = (pass.cfg.kind == PassLater);
   assign next_level = next_first || next_later;
 
+  // The readies of the iteration unit meet their select in the read buffers,
+  // so that select is taken from a flop and not from the kind decode.
+  logic iter_sel_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      iter_sel_q <= 1'b0;
+    end else begin
+      iter_sel_q <= next_later;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read channel 0
   // ---------------------------------------------------------------------------
@@ -82,7 +94,7 @@ module sgof_route
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (pass_q.flush),
-      .sel_i      ({sel_later, sel_first, sel_pyr}),
+      .sel_i      ({iter_sel_q, sel_first, sel_pyr}),
       .sel_next_i ({next_later, next_first, next_pyr}),
       .in_valid_i (rd0.valid),
       .in_ready_o (rd0.ready),
@@ -117,7 +129,7 @@ module sgof_route
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (pass_q.flush),
-      .sel_i      ({sel_later, sel_first}),
+      .sel_i      ({iter_sel_q, sel_first}),
       .sel_next_i ({next_later, next_first}),
       .in_valid_i (rd1.valid),
       .in_ready_o (rd1.ready),

@@ -62,7 +62,15 @@ module tb_iter
   // A later pass sees the router counter, gated at random by credit_percent,
   // and W0 holds WrCredits elements that drain at a rate changed in phases.
   // A first pass takes its credit in the gradient unit, so W0 never fills.
+  // As in the router, the take and the return are registered on entry, the
+  // counter reloads on the pass control seen through a register, and the
+  // grant leaves a flop only while CreditSpare credits are left.
   int     credits;
+  logic   route_clear;
+  logic   route_take;
+  logic   route_ret;
+  bit     grant_gate;
+  bit     grant_pass;
   int     fill;
   int     fill_peak;
   int     takes;
@@ -74,6 +82,27 @@ module tb_iter
   int     slow_drain;
   int     min_rate;
   int     expect_dry;
+
+  always @(posedge clk_i) begin
+    int next;
+    if (!rst_ni) begin
+      route_clear <= 1'b0;
+      route_take  <= 1'b0;
+      route_ret   <= 1'b0;
+      credits     <= int'(WrCredits);
+      credit_ok   <= 1'b0;
+    end else begin
+      next = route_clear ? int'(WrCredits) : credits - int'(route_take) + int'(route_ret);
+      if (next < 0 || next > int'(WrCredits)) begin
+        $fatal(1, "credit count %0d outside 0 to %0d at cycle %0d", next, WrCredits, cycle);
+      end
+      route_clear <= pass.start || pass.flush;
+      route_take  <= credit_take;
+      route_ret   <= flow_out.credit_ret;
+      credits     <= next;
+      credit_ok   <= grant_pass && grant_gate && (next >= int'(CreditSpare));
+    end
+  end
 
   function automatic int drain_rate(tb_rng rng);
     if (rng.chance(slow_drain)) begin
@@ -106,7 +135,7 @@ module tb_iter
     pass.cfg.active_stages = 4'(active);
     pass.cfg.iter_base     = IterW'(iter_base);
     pass.start             = 1'b1;
-    credits                = int'(WrCredits);
+    grant_pass             = (kind == PassLater);
     fill                   = 0;
     fill_peak              = 0;
     takes                  = 0;
@@ -134,6 +163,8 @@ module tb_iter
     int     flow_from;
     int     first_admit;
     int     last_admit;
+    int     admitted;
+    bit     take_before;
     bit     flushed;
     bit     flow_taken;
     bit     rec_taken;
@@ -151,6 +182,8 @@ module tb_iter
     beats       = 0;
     first_admit = 0;
     last_admit  = 0;
+    admitted    = 0;
+    take_before = 1'b0;
     flushed     = 1'b0;
     flow_taken  = 1'b0;
     rec_taken   = 1'b0;
@@ -208,9 +241,8 @@ module tb_iter
         beat_in.valid       = 1'b0;
         flow_in.valid       = 1'b0;
         rec_in.valid        = 1'b0;
-        credit_ok           = 1'b0;
+        grant_gate          = 1'b0;
         flow_out.credit_ret = 1'b0;
-        credits             = int'(WrCredits);
         fill                = 0;
         @(negedge clk_i);
         pass.flush = 1'b0;
@@ -274,33 +306,37 @@ module tb_iter
           rec_in.eol = (rec_sent % width) == width - 1;
           rec_in.eof = rec_sent == pixels - 1;
         end
-        credit_ok = (credits != 0) && rng.chance(credit_percent);
+        grant_gate = rng.chance(credit_percent);
         #1;
 
-        // Expected head decision
+        // Expected head decision. The head decides behind its input skid
+        // buffers on the registered grant, and its take leaves a cycle later.
         need         = (beats >= flow_from) && (beats < flow_from + pixels);
-        admit_expect = (flow_sent < pixels) && flow_in.valid && rec_in.valid && (!need || credit_ok);
-        pad_expect   = (flow_sent == pixels) && (beats < total) && (!need || credit_ok);
-        if (flow_in.ready != admit_expect || dut.u_head.send_pad != pad_expect) begin
+        admit_expect = (admitted < pixels) && dut.u_head.flow_q.valid && dut.u_head.rec_q.valid
+            && (!need || dut.u_head.flow_credit_ok);
+        pad_expect   = (admitted == pixels) && (beats < total) && (!need || dut.u_head.flow_credit_ok);
+        if (dut.u_head.admit != admit_expect || dut.u_head.send_pad != pad_expect) begin
           $fatal(1, "head beat %0d: admit %b pad %b, expected %b and %b (flow %b, record %b, credit %b)", beats,
-                 flow_in.ready, dut.u_head.send_pad, admit_expect, pad_expect, flow_in.valid, rec_in.valid, credit_ok);
+                 dut.u_head.admit, dut.u_head.send_pad, admit_expect, pad_expect, dut.u_head.flow_q.valid,
+                 dut.u_head.rec_q.valid, dut.u_head.flow_credit_ok);
         end
-        if (credit_take != ((admit_expect || pad_expect) && need)) begin
-          $fatal(1, "head beat %0d: credit take %b, window %b", beats, credit_take, need);
+        if (credit_take != take_before) begin
+          $fatal(1, "head beat %0d: credit take %b at the port, expected %b", beats, credit_take, take_before);
         end
         if (admit_expect) begin
-          if (flow_sent == 0) begin
+          if (admitted == 0) begin
             first_admit = cycles;
           end
           last_admit = cycles;
         end
-        dry       += int'(credits == 0 && need);
-        beats     += int'(admit_expect || pad_expect);
-        takes     += int'(credit_take);
-        credits    = credits - int'(credit_take) + int'(drained);
-        flow_taken = flow_in.valid && flow_in.ready;
+        dry        += int'(credits < int'(CreditSpare) && need);
+        admitted   += int'(admit_expect);
+        beats      += int'(admit_expect || pad_expect);
+        takes      += int'(take_before);
+        take_before = (admit_expect || pad_expect) && need;
+        flow_taken  = flow_in.valid && flow_in.ready;
         rec_taken  = rec_in.valid && rec_in.ready;
-        settled    = (fill == 0) && (credits == int'(WrCredits));
+        settled     = (fill == 0) && (credits == int'(WrCredits)) && !take_before;
         if (flow_sent == pixels && rec_sent == pixels) begin
           idle++;
         end
@@ -309,7 +345,7 @@ module tb_iter
     beat_in.valid       = 1'b0;
     flow_in.valid       = 1'b0;
     rec_in.valid        = 1'b0;
-    credit_ok           = 1'b0;
+    grant_gate          = 1'b0;
     flow_out.credit_ret = 1'b0;
     if (flush_at < 0 && received != pixels) begin
       $fatal(1, "%0d flow words written, expected %0d", received, pixels);
@@ -386,7 +422,8 @@ module tb_iter
     rec_in.eof          = 1'b0;
     flow_out.ready      = 1'b1;
     flow_out.credit_ret = 1'b0;
-    credit_ok           = 1'b0;
+    grant_gate          = 1'b0;
+    grant_pass          = 1'b0;
     rst_ni              = 1'b0;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
