@@ -9,7 +9,7 @@ module sgof_iter_formal_top
     parameter int unsigned NUM_STAGES    = 2,
     parameter int unsigned FRAME_WIDTH   = 16,
     parameter int unsigned FRAME_HEIGHT  = 3,
-    parameter int unsigned STAGE_LATENCY = 19,
+    parameter int unsigned STAGE_LATENCY = 20,
     parameter bit          RECORD_TAGS   = 1'b1,
     parameter bit          FLOW_TAGS     = 1'b1
 ) (
@@ -39,7 +39,8 @@ module sgof_iter_formal_top
 
   localparam int unsigned CountW = $clog2((FRAME_WIDTH + 1) * (FRAME_HEIGHT + NUM_STAGES) + 1);
   localparam int unsigned StepCount = 17;  // record steps of sgof_iter_stage
-  localparam int unsigned QuietW = $clog2((FRAME_WIDTH + STAGE_LATENCY + 1) * NUM_STAGES + 3);
+  localparam int unsigned LinkLatency = STAGE_LATENCY + 1;  // a stage and the chain register before it
+  localparam int unsigned QuietW = $clog2((FRAME_WIDTH + LinkLatency + 1) * NUM_STAGES + 3);
 
   // The bound checkers size their counters for at most three rows
   if (FRAME_HEIGHT > 3 || FRAME_WIDTH > MAX_WIDTH) begin : g_frame_check
@@ -108,13 +109,33 @@ module sgof_iter_formal_top
   // ---------------------------------------------------------------------------
   // Pass bookkeeping
   // ---------------------------------------------------------------------------
-  // A pass is open from its start until a flush or the next start. Its inputs
-  // are complete once stage 0 has taken all W*H + active * (W+1) beats, and it
-  // has drained active * STAGE_LATENCY + 1 cycles later, when W0 has its last
-  // word.
+  // The unit takes its pass control through registers, so the bookkeeping runs
+  // on the registered start and flush. A pass is open from its start until a
+  // flush or the next start. Its inputs are complete once stage 0 has taken
+  // all W*H + active * (W+1) beats at its port, and it has drained
+  // active * LinkLatency cycles later, when W0 has its last word.
+  logic start_q;
+  logic flush_q;
+  logic started_q;
+
+  always_ff @(posedge clk_i) begin
+    start_q <= rst_ni && start_i;
+    flush_q <= rst_ni && flush_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      started_q <= 1'b0;
+    end else if (start_i) begin
+      started_q <= 1'b1;
+    end
+  end
+
+  pass_cfg_t              cfg_port_q;
   pass_cfg_t              cfg_q;
   logic                   open_q;
   logic                   busy;
+  logic      [CountW-1:0] head_beats_q;
   logic      [CountW-1:0] chain_in_q;
   logic      [CountW-1:0] flows_q;
   logic      [CountW-1:0] records_q;
@@ -132,7 +153,7 @@ module sgof_iter_formal_top
   assign pixels      = CountW'(FRAME_WIDTH * FRAME_HEIGHT);
   assign total_beats = pixels + CountW'(cfg_q.active_stages) * CountW'(FRAME_WIDTH + 1);
   assign complete    = (chain_in_q == total_beats);
-  assign drain       = QuietW'(cfg_q.active_stages) * QuietW'(STAGE_LATENCY) + QuietW'(1);
+  assign drain       = QuietW'(cfg_q.active_stages) * QuietW'(LinkLatency);
   assign drained     = complete && (quiet_q == drain);
   assign busy        = open_q && !drained;
   assign first_busy  = busy && (cfg_q.kind == PassFirst);
@@ -140,33 +161,44 @@ module sgof_iter_formal_top
   assign flow_take   = flow_valid_i && flow_in.ready;
   assign rec_take    = rec_valid_i && rec_in.ready;
 
+  // The configuration of the pass at the port, and the one that the
+  // registered start brings in with the rest of the bookkeeping
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cfg_q               <= '0;
-      cfg_q.active_stages <= 4'd1;
-    end else if (start_i) begin
-      cfg_q <= cfg;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || flush_i) begin
-      open_q <= 1'b0;
-    end else if (start_i) begin
-      open_q <= (cfg.kind == PassFirst) || (cfg.kind == PassLater);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || start_i) begin
-      chain_in_q <= '0;
-      flows_q    <= '0;
-      records_q  <= '0;
-      quiet_q    <= '0;
+      cfg_port_q               <= '0;
+      cfg_port_q.active_stages <= 4'd1;
+      cfg_q                    <= '0;
+      cfg_q.active_stages      <= 4'd1;
     end else begin
-      chain_in_q <= chain_in_q + CountW'(dut.stage_in_valid[0]);
-      flows_q    <= flows_q + CountW'(flow_take && later_busy);
-      records_q  <= records_q + CountW'(rec_take && later_busy);
+      if (start_i) begin
+        cfg_port_q <= cfg;
+      end
+      if (start_q) begin
+        cfg_q <= cfg_port_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || flush_q) begin
+      open_q <= 1'b0;
+    end else if (start_q) begin
+      open_q <= (cfg_port_q.kind == PassFirst) || (cfg_port_q.kind == PassLater);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || start_q) begin
+      head_beats_q <= '0;
+      chain_in_q   <= '0;
+      flows_q      <= '0;
+      records_q    <= '0;
+      quiet_q      <= '0;
+    end else begin
+      head_beats_q <= head_beats_q + CountW'(dut.u_head.chain_valid[0]);
+      chain_in_q   <= chain_in_q + CountW'(dut.stage_in_valid[0]);
+      flows_q      <= flows_q + CountW'(flow_take && later_busy);
+      records_q    <= records_q + CountW'(rec_take && later_busy);
       if (complete && !drained) begin
         quiet_q <= quiet_q + QuietW'(1);
       end
@@ -180,7 +212,8 @@ module sgof_iter_formal_top
     if (rst_ni) begin
       assume (!start_i || !busy);
       assume (!start_i || !flush_i);
-      assume (start_i || (cfg == cfg_q));
+      assume (!start_i || !start_q);
+      assume (start_i || (cfg == cfg_port_q));
       assume ((cfg.active_stages >= 4'd1) && (32'(cfg.active_stages) <= NUM_STAGES));
     end else begin
       assume (!start_i);
@@ -191,10 +224,8 @@ module sgof_iter_formal_top
   // First-pass beats from the gradient unit
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
-    if (cfg.kind == PassFirst) begin
-      assume (!beat_valid_i || (first_busy && !start_i && (chain_in_q < total_beats)));
-      assume (!beat_valid_i || (beat_i.pad == (chain_in_q >= pixels)));
-    end
+    assume (!beat_valid_i || (first_busy && !start_q && (head_beats_q < total_beats)));
+    assume (!beat_valid_i || (beat_i.pad == (head_beats_q >= pixels)));
   end
 
   // ---------------------------------------------------------------------------
@@ -213,10 +244,8 @@ module sgof_iter_formal_top
   end
 
   always_ff @(posedge clk_i) begin
-    if (cfg.kind == PassLater) begin
-      assume (!flow_valid_i || (later_busy && !start_i && (flows_q < pixels)));
-      assume (!rec_valid_i || (later_busy && !start_i && (records_q < pixels)));
-    end
+    assume (!flow_valid_i || (later_busy && !start_q && (flows_q < pixels)));
+    assume (!rec_valid_i || (later_busy && !start_q && (records_q < pixels)));
     if (!start_i && !flush_i) begin
       assume (!flow_hold_q || (flow_valid_i && (flow_data_i == flow_data_q)));
       assume (!rec_hold_q || (rec_valid_i && (rec_data_i == rec_data_q)));
@@ -236,18 +265,18 @@ module sgof_iter_formal_top
   logic              first_watched;
   logic              stage0_real;
 
-  assign first_pixel   = beat_valid_i && !beat_i.pad && (cfg.kind == PassFirst);
-  assign first_watched = (chain_in_q == watch_q);
+  assign first_pixel   = beat_valid_i && !beat_i.pad && (cfg_q.kind == PassFirst);
+  assign first_watched = (head_beats_q == watch_q);
   assign stage0_real   = dut.stage_out_valid[0] && !dut.stage_out_beat[0].pad;
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (start_q) begin
       watch_q <= watch_pick_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || start_i) begin
+    if (!rst_ni || start_q) begin
       stage0_real_q <= '0;
     end else begin
       stage0_real_q <= stage0_real_q + CountW'(stage0_real);
@@ -257,11 +286,11 @@ module sgof_iter_formal_top
   always_ff @(posedge clk_i) begin
     if (rst_ni && RECORD_TAGS) begin
       assume (!first_pixel || (beat_i.rec[0] == first_watched));
-      assume (!(rec_valid_i && (cfg.kind == PassLater)) || (rec_data_i[0] == (records_q == watch_q)));
+      assume (!(rec_valid_i && (cfg_q.kind == PassLater)) || (rec_data_i[0] == (records_q == watch_q)));
     end
     if (rst_ni && FLOW_TAGS) begin
       assume (!first_pixel || ((beat_i.flow.u[0] == first_watched) && (beat_i.flow.v[0] == !first_watched)));
-      assume (!(flow_valid_i && (cfg.kind == PassLater))
+      assume (!(flow_valid_i && (cfg_q.kind == PassLater))
               || ((flow_data_i[0] == (flows_q == watch_q)) && (flow_data_i[16] == (flows_q != watch_q))));
       assume (!stage0_real || ((dut.stage_out_beat[0].flow.u[0] == (stage0_real_q == watch_q))
                                && (dut.stage_out_beat[0].flow.v[0] == (stage0_real_q != watch_q))));
@@ -271,11 +300,12 @@ module sgof_iter_formal_top
   // ---------------------------------------------------------------------------
   // Stage invariants
   // ---------------------------------------------------------------------------
-  // The checkers bound in sgof_iter see cfg, which holds the next pass in a
-  // start cycle, so their pass state is checked outside start cycles
+  // The checkers bound in sgof_iter see the registered cfg, which holds the
+  // next pass in a registered start cycle, so their pass state is checked
+  // outside those cycles
   logic steady;
 
-  assign steady = open_q && !start_i;
+  assign steady = open_q && !start_q;
 
   logic [CountW-1:0] stage_beats   [NUM_STAGES];
   logic [CountW-1:0] stage_out_all [NUM_STAGES];
@@ -308,18 +338,20 @@ module sgof_iter_formal_top
         .RECORDS   (RECORD_TAGS),
         .FLOWS     (FLOW_TAGS),
         .Steps     (StepCount),
-        .DrainBase (stage * STAGE_LATENCY)
+        .DrainBase (stage * LinkLatency + 1)
     ) u_inv (
         .clk_i(clk_i),
         .rst_ni(rst_ni),
-        .clear(start_i || flush_i),
+        .clear(start_q || flush_q),
         .open(open_q),
         .complete(complete),
         .quiet(8'(quiet_q)),
         .width(CountW'(FRAME_WIDTH)),
         .pixels(pixels),
         .watch(watch_q),
-        .in_valid(dut.stage_in_valid[stage]),
+        .in_valid(dut.g_stage[stage].u_stage.in_valid_q),
+        .in_flow(dut.g_stage[stage].u_stage.in_flow_q),
+        .in_rec_tag(dut.g_stage[stage].u_stage.in_rec_q[0]),
         .col_q(dut.g_stage[stage].u_stage.col_q),
         .row_q(dut.g_stage[stage].u_stage.row_q),
         .odd_beat_q(dut.g_stage[stage].u_stage.odd_beat_q),
@@ -367,98 +399,202 @@ module sgof_iter_formal_top
   end
 
   // ---------------------------------------------------------------------------
+  // Port registers
+  // ---------------------------------------------------------------------------
+  // Every part of the unit registers the pass control, and all of them hold
+  // the registered start, flush and configuration of the harness.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert ((dut.u_head.pass_start == start_q) && (dut.u_head.pass_flush == flush_q));
+      assert (!started_q || (dut.u_head.cfg == cfg_port_q));
+      assert (start_q || (cfg_q == cfg_port_q));
+      assert (!open_q || started_q);
+      assert (!start_q || !busy);
+      assert (!(start_q && flush_q));
+    end
+  end
+
+  for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_pass_reg
+    always_ff @(posedge clk_i) begin
+      if (rst_ni) begin
+        assert (dut.g_stage[stage].u_stage.clear == (start_q || flush_q));
+        assert (dut.g_stage[stage].u_stage.pass_q.flush == flush_q);
+        assert (!started_q || (dut.g_stage[stage].u_stage.cfg == cfg_port_q));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Chain invariants
   // ---------------------------------------------------------------------------
-  // Stage s takes its last beat 19s - 1 cycles after the inputs are complete,
-  // so every valid bit of the stage has cleared 19s + 19 cycles after.
+  // Stage s takes its last beat at its port s * LinkLatency - 1 cycles after
+  // the inputs are complete, so every valid bit of the stage has cleared
+  // (s + 1) * LinkLatency cycles after.
   logic [QuietW-1:0] quiet_at[NUM_STAGES+1];
+  logic [NUM_STAGES-1:0] last_stage;
 
   always_comb begin
     for (int stage = 0; stage <= NUM_STAGES; stage++) begin
-      quiet_at[stage] = QuietW'(stage * STAGE_LATENCY);
+      quiet_at[stage] = QuietW'(stage * LinkLatency);
+    end
+    for (int stage = 0; stage < NUM_STAGES; stage++) begin
+      last_stage[stage] = (cfg_q.active_stages == 4'(stage + 1));
     end
   end
+
+  // Later-pass skid buffers, elements held
+  logic [1:0] flow_held;
+  logic [1:0] rec_held;
+  logic       flow_skids_empty;
+
+  assign flow_held = 2'(dut.u_head.u_flow_skid.u_skid.out_valid_q) + 2'(dut.u_head.u_flow_skid.u_skid.skid_valid_q);
+  assign rec_held  = 2'(dut.u_head.u_rec_skid.u_skid.out_valid_q) + 2'(dut.u_head.u_rec_skid.u_skid.skid_valid_q);
+  assign flow_skids_empty = (flow_held == '0) && (rec_held == '0);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       assert (!open_q || (cfg_q.kind == PassFirst) || (cfg_q.kind == PassLater));
-      assert (!open_q || (stage_beats[0] == chain_in_q));
+      assert (!open_q || (stage_beats[0] + CountW'(dut.g_stage[0].u_stage.in_valid_q) == chain_in_q));
+      assert (!open_q || (head_beats_q == chain_in_q + CountW'(dut.stage_in_valid[0])));
       assert (!open_q || (stage0_real_q == stage_out_real[0]));
       assert (!open_q || (chain_in_q <= total_beats));
+      assert (!open_q || (head_beats_q <= total_beats));
       assert (!complete || !open_q || (quiet_q <= drain));
       assert (complete || !open_q || (quiet_q == '0));
       assert ((cfg_q.active_stages >= 4'd1) && (32'(cfg_q.active_stages) <= NUM_STAGES));
-      assert (open_q || ((dut.u_head.head_state_q == 2'd0) && !dut.u_head.head_valid_q && !flow_out.valid));
-      assert (!open_q || (cfg_q.kind != PassFirst) || ((dut.u_head.head_state_q == 2'd0) && !dut.u_head.head_valid_q));
-      assert (!(open_q && complete && (cfg_q.kind == PassLater)) || ((dut.u_head.head_state_q == 2'd0) && !dut.u_head.head_valid_q));
+      assert (!steady || (dut.u_head.last_q == last_stage));
+      assert (open_q || ((dut.u_head.head_state_q == 2'd0) && flow_skids_empty && !flow_out.valid));
+      assert (!open_q || (cfg_q.kind != PassFirst) || ((dut.u_head.head_state_q == 2'd0) && flow_skids_empty));
+      assert (!(open_q && complete && (cfg_q.kind == PassLater)) || (dut.u_head.head_state_q == 2'd0));
       assert (!(open_q && complete) || (quiet_q <= quiet_at[cfg_q.active_stages]) || !flow_out.valid);
+    end
+  end
+
+  // Skid buffers: the ready is low while the skid entry is full, and the
+  // skid entry is full only behind a full output register
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      assert (!(dut.u_head.u_flow_skid.u_skid.in_ready_q && dut.u_head.u_flow_skid.u_skid.skid_valid_q));
+      assert (!(dut.u_head.u_rec_skid.u_skid.in_ready_q && dut.u_head.u_rec_skid.u_skid.skid_valid_q));
+      assert (!dut.u_head.u_flow_skid.u_skid.skid_valid_q || dut.u_head.u_flow_skid.u_skid.out_valid_q);
+      assert (!dut.u_head.u_rec_skid.u_skid.skid_valid_q || dut.u_head.u_rec_skid.u_skid.out_valid_q);
     end
   end
 
   // Later-pass head
   logic              later_open;
-  logic [CountW-1:0] head_issued;
+  logic [CountW-1:0] admitted;
   logic [CountW-1:0] head_position;
-  logic              head_watched;
 
   assign later_open    = open_q && (cfg_q.kind == PassLater);
-  assign head_issued   = chain_in_q + CountW'(dut.u_head.head_valid_q);
+  assign admitted      = records_q - CountW'(rec_held);
   assign head_position = CountW'(32'(dut.u_head.head_row_q) * FRAME_WIDTH + 32'(dut.u_head.head_col_q));
-  assign head_watched  = (chain_in_q == watch_q);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && later_open) begin
-      assert (flows_q == records_q);
+      assert ((records_q <= pixels) && (flows_q <= pixels));
+      assert (CountW'(rec_held) <= records_q);
+      assert (CountW'(flow_held) <= flows_q);
+      assert (flows_q - CountW'(flow_held) == admitted);
       assert (dut.u_head.head_state_q != 2'd3);
       if (dut.u_head.head_state_q == 2'd1) begin
         assert (dut.u_head.head_col_q < DimW'(FRAME_WIDTH));
         assert (dut.u_head.head_row_q < DimW'(FRAME_HEIGHT));
         assert (dut.u_head.head_round_q == '0);
-        assert (head_position == records_q);
-        assert (head_issued == records_q);
-        assert (records_q < pixels);
+        assert (head_position == admitted);
+        assert (head_beats_q == admitted);
+        assert (admitted < pixels);
       end
       if (dut.u_head.head_state_q == 2'd2) begin
         assert (dut.u_head.head_col_q <= DimW'(FRAME_WIDTH));
         assert (dut.u_head.head_round_q < cfg_q.active_stages);
         assert (records_q == pixels);
-        assert (head_issued == pixels + CountW'(dut.u_head.head_round_q) * CountW'(FRAME_WIDTH + 1)
+        assert (flow_skids_empty);
+        assert (head_beats_q == pixels + CountW'(dut.u_head.head_round_q) * CountW'(FRAME_WIDTH + 1)
                 + CountW'(dut.u_head.head_col_q));
       end
       if (dut.u_head.head_state_q == 2'd0) begin
-        assert (head_issued == total_beats);
+        assert (head_beats_q == total_beats);
         assert (records_q == pixels);
+        assert (flow_skids_empty);
       end
-      if (dut.u_head.head_valid_q) begin
-        assert (dut.u_head.head_beat_q.pad == (chain_in_q >= pixels));
+    end
+  end
+
+  // Elements held in the skid buffers, oldest in the output register
+  if (RECORD_TAGS) begin : g_rec_skid_tags
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && later_open) begin
+        if (dut.u_head.u_rec_skid.u_skid.out_valid_q) begin
+          assert (dut.u_head.u_rec_skid.u_skid.out_data_q[0] == (admitted == watch_q));
+        end
+        if (dut.u_head.u_rec_skid.u_skid.skid_valid_q) begin
+          assert (dut.u_head.u_rec_skid.u_skid.skid_data_q[0] == (admitted + CountW'(1) == watch_q));
+        end
       end
-      if (dut.u_head.head_valid_q && !dut.u_head.head_beat_q.pad && RECORD_TAGS) begin
-        assert (dut.u_head.head_beat_q.rec[0] == head_watched);
-      end
-      if (dut.u_head.head_valid_q && !dut.u_head.head_beat_q.pad && FLOW_TAGS) begin
-        assert ((dut.u_head.head_beat_q.flow.u[0] == head_watched) && (dut.u_head.head_beat_q.flow.v[0] == !head_watched));
+    end
+  end
+
+  if (FLOW_TAGS) begin : g_flow_skid_tags
+    always_ff @(posedge clk_i) begin
+      if (rst_ni && later_open) begin
+        if (dut.u_head.u_flow_skid.u_skid.out_valid_q) begin
+          assert (dut.u_head.u_flow_skid.u_skid.out_data_q[0] == (admitted == watch_q));
+          assert (dut.u_head.u_flow_skid.u_skid.out_data_q[16] == (admitted != watch_q));
+        end
+        if (dut.u_head.u_flow_skid.u_skid.skid_valid_q) begin
+          assert (dut.u_head.u_flow_skid.u_skid.skid_data_q[0] == (admitted + CountW'(1) == watch_q));
+          assert (dut.u_head.u_flow_skid.u_skid.skid_data_q[16] == (admitted + CountW'(1) != watch_q));
+        end
       end
     end
   end
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_chain
 
-    logic active;
+    logic              active;
+    logic              link_valid;
+    beat_t             link_beat;
+    logic [CountW-1:0] link_index;
+    logic              link_pixel;
 
-    assign active = (cfg_q.active_stages > 4'(stage));
+    assign active     = (cfg_q.active_stages > 4'(stage));
+    assign link_valid = dut.stage_in_valid[stage];
+    assign link_beat  = dut.stage_in_beat[stage];
+    assign link_index = stage_beats[stage] + CountW'(dut.g_stage[stage].u_stage.in_valid_q);
+    assign link_pixel = link_valid && (link_index < pixels);
 
     always_ff @(posedge clk_i) begin
       if (rst_ni) begin
-        assert (open_q || stage_empty[stage]);
-        assert (!open_q || active || (stage_empty[stage] && (stage_beats[stage] == '0)));
+        assert (open_q || (stage_empty[stage] && !link_valid));
+        assert (!open_q || active || (stage_empty[stage] && !link_valid && (stage_beats[stage] == '0)));
         assert (!(open_q && complete && (quiet_q >= quiet_at[stage+1])) || stage_empty[stage]);
+        assert (!(open_q && complete && (quiet_q >= quiet_at[stage])) || !link_valid);
+      end
+    end
+
+    // The chain register holds the beat that the stage takes next
+    if (RECORD_TAGS) begin : g_rec_tags
+      always_ff @(posedge clk_i) begin
+        if (rst_ni && open_q && link_pixel) begin
+          assert (link_beat.rec[0] == (link_index == watch_q));
+        end
+      end
+    end
+
+    if (FLOW_TAGS) begin : g_flow_tags
+      always_ff @(posedge clk_i) begin
+        if (rst_ni && open_q && link_pixel) begin
+          assert (link_beat.flow.u[0] == (link_index == watch_q));
+          assert (link_beat.flow.v[0] == (link_index != watch_q));
+        end
       end
     end
 
     if (stage > 0) begin : g_link
       always_ff @(posedge clk_i) begin
         if (rst_ni && open_q && active) begin
-          assert (stage_beats[stage] == stage_out_all[stage-1]);
+          assert (link_index + CountW'(link_valid) == stage_out_all[stage-1]);
         end
       end
     end

@@ -144,9 +144,9 @@ bind sgof_iter sgof_iter_order_prop #(
 ) u_sgof_iter_order_prop (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg            (pass.cfg),
-    .pass_start     (pass.start),
-    .pass_flush     (pass.flush),
+    .cfg            (u_head.cfg),
+    .pass_start     (u_head.pass_start),
+    .pass_flush     (u_head.pass_flush),
     .stage_out_valid(stage_out_valid),
     .stage_out_beat (stage_out_beat),
     .flow_out_valid (flow_out.valid),

@@ -3,7 +3,9 @@
 // =============================================================================
 
 // Keeps every record the pass takes in, so each beat that leaves a stage is
-// compared with the record of the pixel that must leave next.
+// compared with the record of the pixel that must leave next. The unit takes
+// its pass control through a register, and its stream inputs may take an
+// element in the registered start cycle, which is counted.
 module sgof_iter_order_sva
   import sgof_pkg::*;
 #(
@@ -67,7 +69,10 @@ module sgof_iter_order_sva
       last_active_q <= '0;
       last_open_q   <= 1'b0;
     end else if (pass_start) begin
-      taken_q       <= '0;
+      if (take) begin
+        records_q[0] <= take_rec;
+      end
+      taken_q       <= 32'(take);
       written_q     <= '0;
       last_pixels_q <= pixels;
       last_active_q <= cfg.active_stages;
@@ -167,9 +172,9 @@ bind sgof_iter sgof_iter_order_sva #(
 ) u_sgof_iter_order_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg            (pass.cfg),
-    .pass_start     (pass.start),
-    .pass_flush     (pass.flush),
+    .cfg            (u_head.cfg),
+    .pass_start     (u_head.pass_start),
+    .pass_flush     (u_head.pass_flush),
     .in_valid       (in.valid),
     .in_beat        (in.beat),
     .rec_in_valid   (rec_in.valid),

@@ -33,6 +33,8 @@ module sgof_iter_stage_inv
     input logic [CountW-1:0] watch,
 
     input logic                   in_valid,
+    input flow_word_t             in_flow,
+    input logic                   in_rec_tag,
     input logic       [ DimW-1:0] col_q,
     input logic       [   DimW:0] row_q,
     input logic                   odd_beat_q,
@@ -177,7 +179,7 @@ module sgof_iter_stage_inv
   assign beats_out = beats_q;
   assign out_all   = passed_q[Steps];
   assign out_real  = CountW'(pixels_in(passed_q[Steps]));
-  assign empty     = !valid_b && (emit_q == '0) && (live_q == '0);
+  assign empty     = !in_valid && !valid_b && (emit_q == '0) && (live_q == '0);
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && open) begin
@@ -219,6 +221,7 @@ module sgof_iter_stage_inv
   // inputs are complete, and then moves one step a cycle.
   always_ff @(posedge clk_i) begin
     if (rst_ni && open && complete) begin
+      assert (32'(quiet) < DrainBase || !in_valid);
       assert (32'(quiet) < DrainBase + 1 || !valid_b);
     end
   end
@@ -227,6 +230,21 @@ module sgof_iter_stage_inv
     always_ff @(posedge clk_i) begin
       if (rst_ni && open && complete) begin
         assert (32'(quiet) < DrainBase + step + 2 || !emit_q[step]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port register
+  // ---------------------------------------------------------------------------
+  // The beat in the port register is counted as it leaves it
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && open && in_valid) begin
+      if (FLOWS) begin
+        assert (flow_ok(beats, in_flow));
+      end
+      if (RECORDS) begin
+        assert (rec_ok(beats, in_rec_tag));
       end
     end
   end

@@ -59,7 +59,7 @@ module sgof_iter_window_prop
     if (stage == 0) begin : g_head
       assign made = first_pass ? (in_valid && !in_beat.pad) : (later_pass && flow_in_valid && flow_in_ready);
       assign made_expected = later_pass ? sgof_iter_formal_top.flows_q
-          : (sgof_iter_formal_top.chain_in_q < pixels) ? sgof_iter_formal_top.chain_in_q : pixels;
+          : (sgof_iter_formal_top.head_beats_q < pixels) ? sgof_iter_formal_top.head_beats_q : pixels;
     end else begin : g_chain
       assign made          = stage_out_valid[stage-1] && !stage_out_beat[stage-1].pad;
       assign made_expected = sgof_iter_formal_top.stage_out_real[stage-1];
@@ -166,8 +166,8 @@ bind sgof_iter sgof_iter_window_prop #(
 ) u_sgof_iter_window_prop (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg            (pass.cfg),
-    .pass_start     (pass.start),
+    .cfg            (u_head.cfg),
+    .pass_start     (u_head.pass_start),
     .in_valid       (in.valid),
     .in_beat        (in.beat),
     .flow_in_valid  (flow_in.valid),

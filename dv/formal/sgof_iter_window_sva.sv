@@ -65,9 +65,15 @@ module sgof_iter_window_sva
     logic       [31:0] made_q;
     flow_word_t        made_flow_q[MaxPixels];
 
+    // An element taken in the registered start cycle is the first of the pass
     always_ff @(posedge clk_i) begin
-      if (!rst_ni || pass_start) begin
+      if (!rst_ni) begin
         made_q <= '0;
+      end else if (pass_start) begin
+        if (made) begin
+          made_flow_q[0] <= made_flow;
+        end
+        made_q <= 32'(made);
       end else if (made) begin
         if (made_q < MaxPixels) begin
           made_flow_q[IndexW'(made_q)] <= made_flow;
@@ -158,9 +164,9 @@ bind sgof_iter sgof_iter_window_sva #(
 ) u_sgof_iter_window_sva (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .cfg            (pass.cfg),
-    .pass_start     (pass.start),
-    .pass_flush     (pass.flush),
+    .cfg            (u_head.cfg),
+    .pass_start     (u_head.pass_start),
+    .pass_flush     (u_head.pass_flush),
     .in_valid       (in.valid),
     .in_beat        (in.beat),
     .flow_in_valid  (flow_in.valid),

@@ -1478,7 +1478,7 @@ module sgof_tb;
           start = 6 + rd_lat() + 5 + rd_lat() + 8 * beats + 24;
 
           // pads, then the chain latency with the gradient unit
-          drain = (w + 1) * (1 + active) + 19 * active + 19 + 2;
+          drain = (w + 1) * (1 + active) + 21 * active + 19 + 2;
         end else begin
           beats  = larger(stream_beats(d, "flow", l), stream_beats(d, "rec", l));
           reads  = read_time(stream_bursts(d, "flow", l) + stream_bursts(d, "rec", l), beats,
@@ -1486,7 +1486,7 @@ module sgof_tb;
           writes = write_time(stream_bursts(d, "flow", l), stream_beats(d, "flow", l), stream_total(d, "flow", l));
           fills  = 0;
           start  = 6 + rd_lat() + 5 + beats + 1;
-          drain  = (w + 1) * active + 19 * active + 2;
+          drain  = (w + 1) * active + 21 * active + 2;
         end
         pixels = larger(larger(w * h + fills, reads), writes);
         total += start + pixels + drain + tail;

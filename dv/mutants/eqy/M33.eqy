@@ -6,7 +6,7 @@
 # does not depend on the width. Both sides are flattened and optimized alike.
 
 [gold]
-read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports -G MAX_WIDTH=32 --top sgof_iter_stage {gold}/pkg/sgof_pkg.sv {gold}/if/sgof_pass_if.sv {gold}/if/sgof_beat_if.sv {gold}/common/sgof_ram_sp.sv {gold}/iter/sgof_iter_delay.sv {gold}/iter/sgof_iter_stage.sv
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports -G MAX_WIDTH=32 --top sgof_iter_stage {gold}/pkg/sgof_pkg.sv {gold}/if/sgof_pass_if.sv {gold}/if/sgof_beat_if.sv {gold}/common/sgof_ram_sp.sv {gold}/common/sgof_pass_reg.sv {gold}/iter/sgof_iter_delay.sv {gold}/iter/sgof_iter_stage.sv
 prep -top sgof_iter_stage
 memory -nomap
 flatten
@@ -14,7 +14,7 @@ opt -full
 opt_clean -purge
 
 [gate]
-read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports -G MAX_WIDTH=32 --top sgof_iter_stage {gate}/pkg/sgof_pkg.sv {gate}/if/sgof_pass_if.sv {gate}/if/sgof_beat_if.sv {gate}/common/sgof_ram_sp.sv {gate}/iter/sgof_iter_delay.sv {gate}/iter/sgof_iter_stage.sv
+read_slang -D SYNTHESIS --ignore-assertions --allow-toplevel-iface-ports -G MAX_WIDTH=32 --top sgof_iter_stage {gate}/pkg/sgof_pkg.sv {gate}/if/sgof_pass_if.sv {gate}/if/sgof_beat_if.sv {gate}/common/sgof_ram_sp.sv {gate}/common/sgof_pass_reg.sv {gate}/iter/sgof_iter_delay.sv {gate}/iter/sgof_iter_stage.sv
 prep -top sgof_iter_stage
 memory -nomap
 flatten
