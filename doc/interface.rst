@@ -353,7 +353,7 @@ First warped sample            L + 8 n + 24                     first pass
 Pixels                         max(W H + F, R, Rw)              level pass
 Pixels and row ends            max(W H + 2 H, R, Rw)            pyramid pass
 Pads                           (W + 1) U                        level pass
-Chain latency                  19 S + 2, and 19 more in a       level pass
+Chain latency                  21 S + 2, and 19 more in a       level pass
                                first pass
 Replicated rows                (2 ceil(W_l / 2) + 1) r_l + 8    pyramid pass
                                for each stage l
@@ -390,8 +390,10 @@ cycles from its issue in the tag stage to its last beat. With a longer round
 trip the first pass is bounded only by the 17 cycles per pixel of that rate.
 
 The pads follow the last pixel and need no read, so they are added to the
-pixel time. The chain latency is the head register, 19 cycles for each
-stage, the gradient unit in a first pass and the output register. Each
+pixel time. The chain latency is one cycle in the input buffer of the head
+(in a first pass, in the gradient unit), 21 cycles for each stage (the chain
+register before it, its port register and 19 cycles of pipeline), 19 more
+cycles for the gradient unit in a first pass and the output register. Each
 pyramid stage l of input size W_l x H_l runs up to two right-edge slots
 after its last input pixel, then r_l replicated rows below the frame, none
 at an even H_l and one at an odd H_l, and six cycles of pipeline (Sungrebe-OF
@@ -423,6 +425,10 @@ job took 19,817. The replicated-rows term counted one row for every stage,
 which is short by a row at an odd stage height, and it was made to count r_l
 rows. The pyramid stages then came to form their last output row one input
 row earlier, so that a stage runs no replicated row at an even height and
-one at an odd height. The bound of that job is 20,439 cycles. The job took
-19,719 cycles then, and takes 19,747 with the registers that the unit ports
-gained since (``make test``, ``cycles_64x64_three_levels``).
+one at an odd height. The bound of that job became 20,439 cycles. The job
+took 19,719 cycles then, and 19,747 with the registers that the unit ports
+gained since. The iteration unit then registered the inputs of its stages
+and of its later-pass head (Sungrebe-OF Microarchitecture, section 3.3),
+which adds two cycles a stage to the chain, and the chain latency term went
+from 19 S + 2 to 21 S + 2. The bound of that job is now 20,535 cycles, and
+the job takes 19,843 (``make test``, ``cycles_64x64_three_levels``).

@@ -156,6 +156,18 @@ multiplexer into W0.
 Every stage holds a window of two full rows plus three pixels of flow and a
 delay line of W+1 invariant records, in its own RAMs.
 
+A stage takes its beats, its pass control and its iteration number through
+registers at its ports, so no port reaches a line RAM pin. It runs one cycle
+behind its ports and emits the output beat of an input beat 20 cycles after
+that beat reaches its port, 19 cycles of pipeline and the port register. The
+rest of the unit drives every stage input from a register, the head beat of
+a later pass included, so a beat takes 21 cycles from the input of one stage
+to the input of the next. With S active stages, the flow word of a beat
+leaves the output register of the unit 21 S + 1 cycles after the beat is
+admitted at the head or arrives from the gradient unit. Beats still move one
+a clock with no bubble, because every register of the chain loads on each
+valid beat.
+
 4 Memory system
 ===============
 
@@ -608,6 +620,14 @@ units. Synthesized netlists have no port buffers, no buffer trees on nets of
 high fanout, no clock trees and no hold repair, so these figures show where
 the wires between units cost most and are not a result for the layout.
 
+The iteration unit has since registered its stage inputs on both sides
+(section 7.5). A beat from the previous stage now goes into the chain
+register of the head (``chain_beat_q``), and the chain register, which the
+head beat also loads, drives the port register of the stage (``in_rec_q``),
+from which the stage writes its record RAM. The two paths that failed hold
+therefore end at flops, one in each part, instead of at the RAM pins. The
+assembled run has not been repeated on that RTL.
+
 7.5 Unit ports
 --------------
 
@@ -744,23 +764,16 @@ regs        ``job_desc_o``                            The other job ports, for t
                                                       are chip ports with the budget of the
                                                       chip interface.
 route       pass control, the streams of the          Read channels, write streams, readies and
-            pyramid and gradient units, credit        credit returns toward the DMA, registered
-            grants and takes of the gradient unit     on this side only. Streams, readies,
-                                                      grants and takes of the iteration and
-                                                      warp units, whose sides are not
-                                                      registered.
-iter stage  none                                      ``pass_cfg_i``, ``in_valid_i`` and
-                                                      ``in_beat_i`` still reach the line RAM
-                                                      pins. A register on entry passes the
-                                                      unit tests, but it shifts the stage
-                                                      timing that the stage-array proofs are
-                                                      written against, and the proofs were not
-                                                      redone.
-iter        flow output stream to the router          The stage inputs as above, the later-pass
-                                                      head (stream readies and credit take from
-                                                      logic, stream valids and credit grant
-                                                      through up to eight gate levels) and the
-                                                      pass control. Not changed in this pass.
+            pyramid, gradient and iteration units,    credit returns toward the DMA, registered
+            credit grants and takes of the gradient   on this side only. The coarse flow stream
+            and iteration units                       and ready of the warp unit, whose side is
+                                                      not registered.
+iter stage  every port: pass control, iteration      none
+            number, input and output beats
+iter        every port: pass control, flow and        none
+            record streams, credit grant and take,
+            flow output stream, the beats from the
+            gradient unit and the stage chain
 warp        coarse flow valid and data from the       Output FIFO, coarse and fill readies from
             router                                    logic, fill port inputs through five to
                                                       seven gate levels. Not changed in this
@@ -780,5 +793,49 @@ dma         write element data and valids (taken      ``ctl_stop_i`` (20 gate le
 
 After the changes the gradient and pyramid units pass the audit on every
 port, and the sequencer on every port but the job handshake and the DMA error
-report. In the router only the two readies from the iteration unit fail it,
-with five gate levels into the read buffers.
+report. The router passed on every port but the two readies from the
+iteration unit, which reached its read buffers through five gate levels. The
+read buffers now take the select of those two readies from a flop loaded with
+the next pass kind, and the router passes on every port, the two readies with
+four and three gate levels.
+
+The iteration unit registers its ports as follows. Each stage takes its
+pass control through ``sgof_pass_reg`` and its input beat, valid and
+iteration number through flops on entry. The rest of the unit takes its pass
+control through ``sgof_pass_reg``, the flow and record streams through
+``sgof_stream_skid`` with flop valid and flop ready, and the credit grant
+into a flop, and drives its credit take from a flop, as the gradient unit
+does, so the router's reserve of ``CreditSpare`` credits covers both. It
+registers every stage input, including the head beat and the beats of the
+gradient unit, and decodes the last active stage into one flop a stage for
+the output select. The audit of the two layout parts after these changes is
+listed below, with the most gate levels of each input before its first flop
+and the delay of the worst path at the slow corner. No input reaches a RAM
+macro pin or a multiplier, and every output leaves from a flop.
+
+==========  =======================================================  ======  ========
+Part        Input                                                    Levels  Delay ps
+==========  =======================================================  ======  ========
+iter_stage  ``pass_start_i``, ``pass_flush_i``, ``pass_cfg_i``       1       23.3
+iter_stage  ``iteration_i``                                          1       22.7
+iter_stage  ``in_valid_i``                                           1       159.3
+iter_stage  ``in_beat_i``                                            2       56.7
+iter_rest   ``pass_start_i``                                         4       131.4
+iter_rest   ``pass_flush_i``                                         3       116.5
+iter_rest   ``pass_cfg_i``                                           4       138.3
+iter_rest   ``in_valid_i``                                           4       232.9
+iter_rest   ``in_beat_i``                                            4       101.1
+iter_rest   ``flow_in_valid_i``, ``rec_in_valid_i``                  3       178.0
+iter_rest   ``flow_in_data_i``, ``rec_in_data_i``                    3       87.0
+iter_rest   ``flow_credit_ok_i``                                     1       22.7
+iter_rest   ``stage_out_valid_i``                                    3       217.9
+iter_rest   ``stage_out_beat_i``                                     3       188.8
+==========  =======================================================  ======  ========
+
+The stream ends (``eol``, ``eof``), ``flow_out_ready_i`` and
+``flow_out_credit_ret_i`` of the rest drive nothing. With only the beats
+registered, synthesis put ``iteration_i`` of a stage five gate levels before
+the dither register, so the stage registers it as well. ``pass_start_i``,
+``pass_cfg_i``, ``in_valid_i`` and ``in_beat_i`` of the rest are at the limit
+of four levels, through the open flag of the stream buffers and the source
+select of the first chain register.

@@ -782,7 +782,9 @@ splits at 4 KB boundaries. The bound holds only while every I2 row is filled
 once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
-The bound of this job is 20,439 cycles, and the job takes 19,747. The first
+The bound of this job is 20,535 cycles, and the job takes 19,843. Before the
+iteration unit registered its stage and head inputs, which added 96 cycles to
+both, they were 20,439 and 19,747. The first
 bound of the datasheet, 19,131 cycles, left out terms that the breakdown
 below shows, and the test failed against it.
 
@@ -1313,12 +1315,17 @@ runs only at an odd height (section 6).
 The proofs run SymbiYosys on ``sgof_iter`` with NUM_STAGES 2 and MAX_WIDTH 16.
 The harness ``sgof_iter_formal_top`` holds the frame at 16 x 3 pixels, applies
 reset in the first cycle and leaves every other input free under the
-assumptions below. A pass is open from its start until a flush or the next
-start. Its inputs are complete once stage 0 has taken W*H + active_stages *
-(W+1) beats, and it has drained active_stages * 19 + 1 cycles later, 19 being
-the cycles from a stage input beat to the output beat it produces. Both
-properties follow one watched pixel per pass, taken from the free input
-``watch_pick_i`` in the start cycle.
+assumptions below. The unit takes its pass control through registers, so the
+harness keeps its pass state on the start and flush one cycle late, as the
+unit sees them (the registered start and flush). A pass is open from its
+registered start until a registered flush or the next registered start. Its
+inputs are complete once stage 0 has taken W*H + active_stages * (W+1) beats
+at its port, and it has drained active_stages * 21 cycles later. 21 is the
+number of cycles from the input of one stage to the input of the next: 20
+from a beat at the stage port to the output beat it produces, and one in the
+chain register of the head. Both properties follow one watched pixel per
+pass, taken from the free input ``watch_pick_i`` in the registered start
+cycle.
 
 The input assumptions follow the interface contract and are listed below.
 
@@ -1329,8 +1336,8 @@ The input assumptions follow the interface contract and are listed below.
    * - Input
      - Assumption
    * - ``pass.start``
-     - never in the reset cycle or together with ``flush``, and never while
-       an open pass has not drained
+     - never in the reset cycle, together with ``flush`` or in the cycle
+       after another start, and never while an open pass has not drained
    * - ``pass.cfg``
      - changes only in a start cycle. ``active_stages`` is 1 or 2, the pass
        kind and every other field are free.
@@ -1338,12 +1345,12 @@ The input assumptions follow the interface contract and are listed below.
      - free, except in a start cycle
    * - ``in`` (first pass)
      - beats only while the pass is open and not drained, and not in its
-       start cycle, W*H pixels then pads, W*H + active_stages * (W+1) beats
-       at most, gaps free
+       registered start cycle, W*H pixels then pads, W*H + active_stages *
+       (W+1) beats at most, gaps free
    * - ``flow_in``, ``rec_in`` (later pass)
      - valid only while the pass is open and not drained, and not in its
-       start cycle, at most W*H elements each, valid and data held until
-       taken unless a start or flush comes
+       registered start cycle, at most W*H elements each, valid and data
+       held until taken unless a start or flush comes
    * - ``flow_credit_ok``
      - free
    * - record tags
@@ -1399,8 +1406,8 @@ is exact, not an abstraction.
 
 Each property is a checker module bound to ``sgof_iter``, with counters and
 one-expression immediate assertions for Yosys. The same property is written
-as concurrent SVA in a second checker for Verilator. The checkers are listed
-below.
+as concurrent SVA in a second checker for Verilator. Every checker takes the
+pass control that the head has registered. The checkers are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1434,8 +1441,8 @@ precede each write, and that W*H words have been written once the pass has
 drained.
 
 The window checker counts the flow words that the upstream unit produces,
-which is the gradient unit in a first pass, the R0 flow stream taken by the
-head in a later pass and stage k-1 for stage k. A window is sampled in the
+which is the gradient unit in a first pass, the R0 flow stream taken at the
+port of the head in a later pass and stage k-1 for stage k. A window is sampled in the
 cycle in which the stage registers it (``live_q[0]``), and its nine values
 are read after edge replication. For every window whose clamped 3x3
 neighbourhood holds the watched pixel, the checker asserts that the pixel
@@ -1460,8 +1467,9 @@ the properties, and the checker that holds each is named in the table.
    * - Checker
      - Helper assertions
    * - ``sgof_iter_stage_inv``, one per stage
-     - Column, row and beat parity of the stage match its input beat count.
-       The delay ring pointers, the pending read, the last even item, the
+     - Column, row and beat parity of the stage match its input beat count,
+       counted out of its port register, which holds the tags of the beat
+       that the count names. The delay ring pointers, the pending read, the last even item, the
        captured word, its previous high half, the read data and every RAM
        word hold the tags of the beats that the count names. The input
        register flags (emit, real, edges) match the centre position. A
@@ -1471,13 +1479,22 @@ the properties, and the checker that holds each is named in the table.
        hold the tags of the beats they name. The valid bits clear one step a
        cycle once the pass inputs are complete.
    * - ``sgof_iter_formal_top``
-     - An open pass is a first or later pass with a legal stage count. Stage
-       0 takes exactly the counted beats, stage k takes every beat that
-       stage k-1 emitted, and an inactive or closed stage is empty. The
-       later-pass head state, column, row and round match the elements taken
-       and the pads sent, its held beat carries the tags of its position, and
-       the head is idle in a first pass. The drain counter is zero until the
-       inputs are complete, and W0 gets no word once the last stage is empty.
+     - The pass registers of the head and of every stage hold the registered
+       start, flush and configuration of the harness, and the output select
+       flops decode the active stage count. An open pass is a first or later
+       pass with a legal stage count, and a registered start comes only
+       after the last pass has drained. Stage 0 takes exactly the counted
+       beats, stage k takes, through the chain register and its port
+       register, every beat that stage k-1 emitted, and an inactive or closed
+       stage and its chain register are empty. The chain register in front
+       of each stage holds the tags of the beat that the stage counts next.
+       Each stream buffer of the head holds at most the elements taken and
+       not yet admitted, with the tags of the next two elements, and its
+       ready is low while its skid entry is full. The later-pass head state,
+       column, row and round match the elements admitted and the pads sent,
+       and the head and its buffers are idle in a first pass. The drain
+       counter is zero until the inputs are complete, and W0 gets no word
+       once the last stage is empty.
    * - ``sgof_iter_order_prop``, ``sgof_iter_window_prop``
      - The pixels counted out of each stage, the words written and the
        windows and words produced so far match the counters of
@@ -1485,7 +1502,8 @@ the properties, and the checker that holds each is named in the table.
 
 The cover task ``order_cover`` shows that the assumptions leave a complete
 pass reachable. It reaches a drained first pass and a drained later pass,
-each with two active stages, at steps 124 and 125.
+each with two active stages, at steps 129 and 130 of a depth of 144. Before
+the port registers it reached them at steps 124 and 125 of a depth of 128.
 
 8.5 Results
 -----------
@@ -1518,7 +1536,7 @@ measured by ``make formal``.
      - 80 s
    * - ``order_cover``
      - smtbmc yices
-     - cover, depth 128
+     - cover, depth 144
      - PASS
      - 107 s
 
@@ -1538,7 +1556,9 @@ two hours and the target of ten minutes for ``make formal``.
 the unit checkers of ``sgof_iter`` bound. Each test runs random first and
 later passes with random active stage counts, gaps on every input, random
 credit and flushes at random cycles, and ends with a closing start so the
-last pass is counted. Records carry their pixel index. The tests cover
+last pass is counted. Records carry their pixel index. The stream buffers
+of the head may take an element in the registered start cycle, and the SVA
+checkers count it as the first of the pass. The tests cover
 NUM_STAGES 2, 4 and 8, widths 15, 16, 17 and 251 and heights 4 to 16. A pass
 that is not flushed runs to its end, so both properties are checked on every
 pixel of every completed pass. The helper assertions of section 8.4 are not

@@ -552,11 +552,11 @@ module sgof_iter_formal_top
 
   for (genvar stage = 0; stage < NUM_STAGES; stage++) begin : g_chain
 
-    logic              active;
-    logic              link_valid;
-    beat_t             link_beat;
-    logic [CountW-1:0] link_index;
-    logic              link_pixel;
+    logic               active;
+    logic               link_valid;
+    beat_t              link_beat;
+    logic  [CountW-1:0] link_index;
+    logic               link_pixel;
 
     assign active     = (cfg_q.active_stages > 4'(stage));
     assign link_valid = dut.stage_in_valid[stage];

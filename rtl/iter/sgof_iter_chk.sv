@@ -30,10 +30,10 @@ module sgof_iter_chk
     input logic                       send_pad,
     input logic      [           1:0] head_state,
     input logic      [NUM_STAGES-1:0] active,
-    input logic                       stage_in_valid [NUM_STAGES],
-    input beat_t                      stage_in_beat  [NUM_STAGES],
-    input logic                       stage_out_valid[NUM_STAGES],
-    input beat_t                      stage_out_beat [NUM_STAGES]
+    input logic                       stage_in_valid  [NUM_STAGES],
+    input beat_t                      stage_in_beat   [NUM_STAGES],
+    input logic                       stage_out_valid [NUM_STAGES],
+    input beat_t                      stage_out_beat  [NUM_STAGES]
 );
 
   localparam logic [1:0] HeadPixels = 2'd1;
@@ -174,9 +174,9 @@ module sgof_iter_chk
 
   // Every link of the chain is one register, cleared by a flush. The inputs
   // of each link are kept in the checker a cycle for the comparison.
-  logic  link_open_q  [NUM_STAGES];
-  logic  link_valid_q [NUM_STAGES];
-  beat_t link_beat_q  [NUM_STAGES];
+  logic  link_open_q [NUM_STAGES];
+  logic  link_valid_q[NUM_STAGES];
+  beat_t link_beat_q [NUM_STAGES];
   logic  link_pad_q;
 
   always_ff @(posedge clk_i) begin

@@ -21,11 +21,11 @@ module sgof_iter_head
     output logic flow_credit_take_o,
 
     // Stage chain
-    output logic             stage_in_valid_o [NUM_STAGES],
-    output beat_t            stage_in_beat_o  [NUM_STAGES],
-    output logic [IterW-1:0] iteration_o      [NUM_STAGES],
-    input  logic             stage_out_valid_i[NUM_STAGES],
-    input  beat_t            stage_out_beat_i [NUM_STAGES]
+    output logic              stage_in_valid_o [NUM_STAGES],
+    output beat_t             stage_in_beat_o  [NUM_STAGES],
+    output logic  [IterW-1:0] iteration_o      [NUM_STAGES],
+    input  logic              stage_out_valid_i[NUM_STAGES],
+    input  beat_t             stage_out_beat_i [NUM_STAGES]
 );
 
   typedef enum logic [1:0] {
@@ -40,7 +40,7 @@ module sgof_iter_head
   // Every input enters through a flop and every output leaves from one. The
   // credit grant reaches the head a cycle late and the take leaves a cycle
   // late, and the router keeps a reserve of credits for both.
-  sgof_pass_if   pass_q ();
+  sgof_pass_if pass_q ();
   sgof_stream_if flow_q ();
   sgof_stream_if rec_q ();
 
@@ -118,9 +118,9 @@ module sgof_iter_head
   logic credit_go;
 
   // A beat that pushes a flow word out of the last stage needs a credit
-  assign credit_go       = !flow_needed || flow_credit_ok;
-  assign admit           = (head_state_q == HeadPixels) && flow_q.valid && rec_q.valid && credit_go;
-  assign send_pad        = (head_state_q == HeadPads) && credit_go;
+  assign credit_go = !flow_needed || flow_credit_ok;
+  assign admit     = (head_state_q == HeadPixels) && flow_q.valid && rec_q.valid && credit_go;
+  assign send_pad  = (head_state_q == HeadPads) && credit_go;
 
   // A pad round is W+1 beats long, so the column runs to W there
   always_comb begin

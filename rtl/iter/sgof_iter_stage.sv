@@ -89,10 +89,10 @@ module sgof_iter_stage
   // and the stage runs a cycle behind its ports.
   sgof_pass_if pass_q ();
 
-  logic       in_valid_q;
-  flow_word_t in_flow_q;
-  record_t    in_rec_q;
-  logic [3:0] dither_step_q;
+  logic             in_valid_q;
+  flow_word_t       in_flow_q;
+  record_t          in_rec_q;
+  logic       [3:0] dither_step_q;
 
   sgof_pass_reg u_pass_reg (
       .clk_i (clk_i),
