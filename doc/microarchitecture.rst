@@ -162,11 +162,12 @@ behind its ports and emits the output beat of an input beat 20 cycles after
 that beat reaches its port, 19 cycles of pipeline and the port register. The
 rest of the unit drives every stage input from a register, the head beat of
 a later pass included, so a beat takes 21 cycles from the input of one stage
-to the input of the next. With S active stages, the flow word of a beat
-leaves the output register of the unit 21 S + 1 cycles after the beat is
-admitted at the head or arrives from the gradient unit. Beats still move one
-a clock with no bubble, because every register of the chain loads on each
-valid beat.
+to the input of the next. With S active stages, the flow word that a beat
+pushes out of the last stage leaves the output register of the unit
+21 S + 1 cycles after the beat is admitted at the head or arrives from the
+gradient unit. Beats still move one a clock with no bubble, because every
+register of the chain loads on each valid beat. The stream buffers at the
+head add one cycle before a later pass admits its first pixel.
 
 4 Memory system
 ===============

@@ -1528,26 +1528,31 @@ measured by ``make formal``.
      - smtbmc yices
      - k-induction, depth 2
      - PASS
-     - 82 s
+     - 229 s
    * - ``window_prove``
      - smtbmc yices
      - k-induction, depth 2
      - PASS
-     - 80 s
+     - 222 s
    * - ``order_cover``
      - smtbmc yices
      - cover, depth 144
      - PASS
-     - 107 s
+     - 566 s
 
-The run of the stage-array tasks alone, with the simulation builds, took
-4 min 9 s on the 8-core build machine with ``-j 2`` and 5 min 1 s of CPU time,
-and ended with ``formal: 8 passed, 0 failed``. With the read-cache tasks of
-section 8.8 and their three simulations the run ended with
-``formal: 13 passed, 0 failed`` after 5 min 28 s on the same machine under a
-heavy load. No task uses more than one core, so a 2-core
-CI machine of similar speed needs about the same time, inside the CI budget of
-two hours and the target of ten minutes for ``make formal``.
+The run times above are those of a run of ``make formal`` on the registered
+stage and head, on the 8-core build machine under a load average of 15 to 17
+from layout runs. It ended with ``formal: 13 passed, 0 failed`` after
+16 min 17 s (18 min 29 s of CPU time), with the read-cache tasks of section
+8.8 and all eight simulations, and misses the target of ten minutes for
+``make formal``. The stage-array tasks took 82, 80 and 107 s before the port
+registers, and a run of all 13 tasks and simulations then took 5 min 28 s
+under a similar load. The port registers add a pass register in every stage
+and in the head, a chain register in front of every stage and the stream
+buffers of the head to the model, and the cover needs 16 more steps. No task
+uses more than one core, so a 2-core CI machine of similar speed needs about
+the same time, inside the CI budget of two hours. The run time on an
+unloaded machine was not measured.
 
 8.6 Simulation of the properties
 --------------------------------
@@ -1598,9 +1603,13 @@ table was run on the copy. A fault makes the induction fail, which
      - UNKNOWN, the emit and pixel flag assertions of ``sgof_iter_stage_inv``
        fail in the induction step
 
-A failed induction step gives no trace from reset. The faults were not run
-as bounded proofs, so no trace of a property failure from reset was produced
-for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
+The three faults were run on the stage before its port registers. On the
+registered stage only the last one was run again, with the same result: the
+emit and pixel flag assertions of ``sgof_iter_stage_inv`` fail in the
+induction step and ``order_prove`` ends UNKNOWN. The other two were not run
+again. A failed induction step gives no trace from reset. The faults were not
+run as bounded proofs, so no trace of a property failure from reset was
+produced for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
 same three faults failed ``a_window_word``, ``a_out_raster`` and
 ``a_window_made`` of the SVA checkers. It was not repeated.
 
