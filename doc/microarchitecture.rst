@@ -809,8 +809,9 @@ into a flop, and drives its credit take from a flop, as the gradient unit
 does, so the router's reserve of ``CreditSpare`` credits covers both. It
 registers every stage input, including the head beat and the beats of the
 gradient unit, and decodes the last active stage into one flop a stage for
-the output select. The audit of the two layout parts after these changes is
-listed below, with the most gate levels of each input before its first flop
+the output select. The audit of the two layout parts after these changes
+(``syn/port_audit.sh`` on the netlists of the synthesis target of the flow)
+is listed below, with the most gate levels of each input before its first flop
 and the delay of the worst path at the slow corner. No input reaches a RAM
 macro pin or a multiplier, and every output leaves from a flop.
 

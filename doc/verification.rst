@@ -1442,10 +1442,10 @@ drained.
 
 The window checker counts the flow words that the upstream unit produces,
 which is the gradient unit in a first pass, the R0 flow stream taken at the
-port of the head in a later pass and stage k-1 for stage k. A window is sampled in the
-cycle in which the stage registers it (``live_q[0]``), and its nine values
-are read after edge replication. For every window whose clamped 3x3
-neighbourhood holds the watched pixel, the checker asserts that the pixel
+port of the head in a later pass and stage k-1 for stage k. A window is
+sampled in the cycle in which the stage registers it (``live_q[0]``), and its
+nine values are read after edge replication. For every window whose clamped
+3x3 neighbourhood holds the watched pixel, the checker asserts that the pixel
 was produced earlier in the same pass and that its tags appear at that
 position.
 
@@ -1469,15 +1469,15 @@ the properties, and the checker that holds each is named in the table.
    * - ``sgof_iter_stage_inv``, one per stage
      - Column, row and beat parity of the stage match its input beat count,
        counted out of its port register, which holds the tags of the beat
-       that the count names. The delay ring pointers, the pending read, the last even item, the
-       captured word, its previous high half, the read data and every RAM
-       word hold the tags of the beats that the count names. The input
-       register flags (emit, real, edges) match the centre position. A
-       counter per pipeline step of the beats that have left it gives the
-       number of the beat at each step, which must be a pixel exactly when
-       its ``live_q`` bit is set. The window registers and every record step
-       hold the tags of the beats they name. The valid bits clear one step a
-       cycle once the pass inputs are complete.
+       that the count names. The delay ring pointers, the pending read, the
+       last even item, the captured word, its previous high half, the read
+       data and every RAM word hold the tags of the beats that the count
+       names. The input register flags (emit, real, edges) match the centre
+       position. A counter per pipeline step of the beats that have left it
+       gives the number of the beat at each step, which must be a pixel
+       exactly when its ``live_q`` bit is set. The window registers and every
+       record step hold the tags of the beats they name. The valid bits clear
+       one step a cycle once the pass inputs are complete.
    * - ``sgof_iter_formal_top``
      - The pass registers of the head and of every stage hold the registered
        start, flush and configuration of the harness, and the output select
