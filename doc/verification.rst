@@ -1900,3 +1900,12 @@ on these changes. The results are listed below.
    * - waived survivor
      - 1
      - M09
+
+When the iteration stage and head registered their ports, the lines of M03,
+M05, M12 and M33 moved, and the rows were moved with them. The four rows were
+run alone by the same script (``--only``) and ended with M03 and M12 killed
+by ``stage_w1001_random_dense``, M05 killed by ``iter2_later_w17_streams`` and
+M33 proved equivalent, ``mutants: 4 passed, 0 failed`` over two runs. The
+proof of M33 failed to partition on the registered stage, because the merged
+read ports of the record steps carried different internal names on the two
+sides, so it now maps the arrays of the stage to flops before matching.
