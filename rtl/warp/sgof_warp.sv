@@ -21,6 +21,29 @@ module sgof_warp
   localparam int unsigned BankAddrW = SlotW - 1 + LineIdxW + 1;
 
   // ---------------------------------------------------------------------------
+  // Pass control register
+  // ---------------------------------------------------------------------------
+  // The unit runs one cycle behind the sequencer. The coarse input buffer
+  // opens from the next state of the first-pass flag, so that its ready is a
+  // flop that rises with the registered start.
+  sgof_pass_if pass_q ();
+
+  logic inputs_open;
+  logic coarse_open;
+
+  sgof_pass_reg #(
+      .OpenKind(PassFirst)
+  ) u_pass_reg (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .in    (pass),
+      .out   (pass_q),
+      .open_o(inputs_open)
+  );
+
+  assign coarse_open = inputs_open && pass.cfg.has_coarse;
+
+  // ---------------------------------------------------------------------------
   // Pass configuration
   // ---------------------------------------------------------------------------
   logic             active;
@@ -34,13 +57,13 @@ module sgof_warp
   logic [AddrW-1:0] i2_base;
   logic [AddrW-1:0] i2_stride;
 
-  assign clear = pass.start || pass.flush;
+  assign clear = pass_q.start || pass_q.flush;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || pass.flush) begin
+    if (!rst_ni || pass_q.flush) begin
       active <= 1'b0;
-    end else if (pass.start) begin
-      active <= (pass.cfg.kind == PassFirst);
+    end else if (pass_q.start) begin
+      active <= (pass_q.cfg.kind == PassFirst);
     end
   end
 
@@ -54,15 +77,15 @@ module sgof_warp
       coarse_height_last <= '0;
       i2_base            <= '0;
       i2_stride          <= '0;
-    end else if (pass.start) begin
-      has_coarse         <= pass.cfg.has_coarse;
-      wide               <= (pass.cfg.level != '0);
-      width_last         <= pass.cfg.width - DimW'(1);
-      height_last        <= pass.cfg.height - DimW'(1);
-      coarse_width_last  <= pass.cfg.coarse_width - DimW'(1);
-      coarse_height_last <= pass.cfg.coarse_height - DimW'(1);
-      i2_base            <= pass.cfg.i2_base;
-      i2_stride          <= pass.cfg.i2_stride;
+    end else if (pass_q.start) begin
+      has_coarse         <= pass_q.cfg.has_coarse;
+      wide               <= (pass_q.cfg.level != '0);
+      width_last         <= pass_q.cfg.width - DimW'(1);
+      height_last        <= pass_q.cfg.height - DimW'(1);
+      coarse_width_last  <= pass_q.cfg.coarse_width - DimW'(1);
+      coarse_height_last <= pass_q.cfg.coarse_height - DimW'(1);
+      i2_base            <= pass_q.cfg.i2_base;
+      i2_stride          <= pass_q.cfg.i2_stride;
     end
   end
 
@@ -79,6 +102,8 @@ module sgof_warp
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .clear_i             (clear),
+      .flush_i             (pass_q.flush),
+      .open_i              (coarse_open),
       .active_i            (active),
       .has_coarse_i        (has_coarse),
       .width_last_i        (width_last),
@@ -162,6 +187,7 @@ module sgof_warp
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (clear),
+      .seq_flush_i (pass.flush),
       .i2_base_i   (i2_base),
       .i2_stride_i (i2_stride),
       .push_i      (fill_push),

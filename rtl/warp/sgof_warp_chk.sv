@@ -14,13 +14,13 @@ module sgof_warp_chk
     input logic                         pass_start,
     input logic                         pass_flush,
     input pass_cfg_t                    pass_cfg,
+    input logic                         port_start,
+    input pass_cfg_t                    port_cfg,
     input logic                         active,
     input logic                         has_coarse,
     input logic                         wide,
     input logic         [     DimW-1:0] width_last,
     input logic         [     DimW-1:0] height_last,
-    input logic         [     DimW-1:0] coarse_width_last,
-    input logic         [     DimW-1:0] coarse_height_last,
     input logic         [    AddrW-1:0] i2_base,
     input logic         [    AddrW-1:0] i2_stride,
     input logic                         coarse_valid,
@@ -37,7 +37,7 @@ module sgof_warp_chk
     input fill_entry_t                  fill_entry,
     input logic                         req_push,
     input warp_req_t                    req,
-    input logic         [     DimW-1:0] req_row           [Lines],
+    input logic         [     DimW-1:0] req_row          [Lines],
     input logic                         retire,
     input logic         [LatCountW-1:0] lat_count,
     input logic                         head_valid,
@@ -60,6 +60,9 @@ module sgof_warp_chk
     input logic                         fill_rsp_valid,
     input logic                         fill_rsp_ready,
     input logic                         fill_rsp_last,
+    input logic                         beat_valid,
+    input logic                         beat_taken,
+    input logic                         beat_last,
     input logic                         out_valid,
     input logic                         out_ready,
     input warp_sample_t                 out_sample
@@ -72,7 +75,7 @@ module sgof_warp_chk
   // Shadow of the cache contents
   // ===========================================================================
   // A set holds row content_row once the last beat of its line fill has been
-  // written, one cycle after the beat arrives on the port.
+  // written, one cycle after the beat leaves the response buffer.
   logic                    content_valid   [    Slots] [NumLines];
   logic        [ DimW-1:0] content_row     [    Slots] [NumLines];
   int unsigned             users           [    Slots] [NumLines];
@@ -105,12 +108,14 @@ module sgof_warp_chk
 
   logic                    coarse_fire;
   logic                    rsp_fire;
+  logic                    beat_fire;
   logic                    out_fire;
   logic                    pix_fire;
   logic                    fill_fire;
 
   assign coarse_fire = coarse_valid && coarse_ready;
   assign rsp_fire    = fill_rsp_valid && fill_rsp_ready;
+  assign beat_fire   = beat_valid && beat_taken;
   assign out_fire    = out_valid && out_ready;
   assign pix_fire    = pix_valid && pix_ready;
   assign fill_fire   = fill_req_valid && fill_req_ready;
@@ -148,17 +153,17 @@ module sgof_warp_chk
         fill_tail                            <= fill_tail + 1;
       end
       port_fills <= port_fills + int'(fill_fire) - int'(rsp_fire && fill_rsp_last);
-      done_pending <= rsp_fire && fill_rsp_last && !fill_ring_side[fill_head%RingDepth];
-      written_pending <= rsp_fire && fill_rsp_last;
+      done_pending <= beat_fire && beat_last && !fill_ring_side[fill_head%RingDepth];
+      written_pending <= beat_fire && beat_last;
       fills_written <= fills_written + int'(written_pending);
-      if (rsp_fire) begin
+      if (beat_fire) begin
         done_slot <= fill_ring_slot[fill_head%RingDepth];
         done_line <= fill_ring_line[fill_head%RingDepth];
         done_row  <= fill_ring_row[fill_head%RingDepth];
         if (rsp_beat == 0 && !fill_ring_side[fill_head%RingDepth]) begin
           content_valid[fill_ring_slot[fill_head%RingDepth]][fill_ring_line[fill_head%RingDepth]] <= 1'b0;
         end
-        if (fill_rsp_last) begin
+        if (beat_last) begin
           rsp_beat  <= 0;
           fill_head <= fill_head + 1;
         end else begin
@@ -268,12 +273,10 @@ module sgof_warp_chk
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || pass_start || pass_flush) begin
-      pix_x      <= 0;
-      pix_y      <= 0;
-      out_count  <= 0;
-      coarse_col <= 0;
-      coarse_row <= 0;
-      pass_open  <= pass_start && !pass_flush && (pass_cfg.kind == PassFirst);
+      pix_x     <= 0;
+      pix_y     <= 0;
+      out_count <= 0;
+      pass_open <= pass_start && !pass_flush && (pass_cfg.kind == PassFirst);
     end else begin
       if (pix_fire) begin
         pix_x <= (pix_x == int'(width_last)) ? 0 : pix_x + 1;
@@ -282,10 +285,25 @@ module sgof_warp_chk
       if (out_fire) begin
         out_count <= out_count + 1;
       end
-      if (coarse_fire) begin
-        coarse_col <= (coarse_col == int'(coarse_width_last)) ? 0 : coarse_col + 1;
-        coarse_row <= (coarse_col == int'(coarse_width_last)) ? coarse_row + 1 : coarse_row;
-      end
+    end
+  end
+
+  // The coarse port is open from the cycle after the start at the port, before
+  // the registered configuration is loaded, so its rows are counted against
+  // the configuration at the port.
+  int unsigned port_coarse_width_last;
+  int unsigned port_coarse_height_last;
+
+  assign port_coarse_width_last  = int'(port_cfg.coarse_width) - 1;
+  assign port_coarse_height_last = int'(port_cfg.coarse_height) - 1;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || port_start || pass_flush) begin
+      coarse_col <= 0;
+      coarse_row <= 0;
+    end else if (coarse_fire) begin
+      coarse_col <= (coarse_col == port_coarse_width_last) ? 0 : coarse_col + 1;
+      coarse_row <= (coarse_col == port_coarse_width_last) ? coarse_row + 1 : coarse_row;
     end
   end
 
@@ -336,11 +354,15 @@ module sgof_warp_chk
       fill_req_valid && fill_req_ready |-> fill_req_inside);
 
   a_fill_rsp_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire |-> fill_head != fill_tail);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> fill_head != fill_tail);
 
   a_fill_rsp_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_fire |-> fill_rsp_last == fill_rsp_last_expected);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_fire |-> beat_last == fill_rsp_last_expected);
+
+  // A beat is written in the cycle it leaves the response buffer, so the
+  // buffer never holds one back and its ready stays high.
+  a_fill_beat_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid |-> beat_taken);
 
   a_fill_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || pass_flush)
@@ -369,20 +391,24 @@ module sgof_warp_chk
 
   a_coarse_eol :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coarse_fire |-> coarse_eol == (coarse_col == int'(coarse_width_last)));
+      coarse_fire |-> coarse_eol == (coarse_col == port_coarse_width_last));
 
   a_coarse_eof :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      coarse_fire |-> coarse_eof == (coarse_col == int'(coarse_width_last)
-                                     && coarse_row == int'(coarse_height_last)));
+      coarse_fire |-> coarse_eof == (coarse_col == port_coarse_width_last
+                                     && coarse_row == port_coarse_height_last));
 
-  // Idle outside first passes
+  // Idle outside first passes. The coarse ready is a flop that rises with the
+  // registered start, a cycle before the pass configuration is loaded.
   a_idle_ports :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !active |-> !coarse_ready && !fill_req_valid && !out_valid && !req_push);
+      !active |-> !fill_req_valid && !out_valid && !req_push);
+
+  a_idle_coarse_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !active && !pass_start |-> !coarse_ready);
 
   a_no_coarse_read :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !has_coarse |-> !coarse_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !has_coarse && !pass_start |-> !coarse_ready);
 
   // ===========================================================================
   // Idle enables
@@ -427,16 +453,16 @@ bind sgof_warp sgof_warp_chk #(
 ) u_sgof_warp_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .pass_start(pass.start),
-    .pass_flush(pass.flush),
-    .pass_cfg(pass.cfg),
+    .pass_start(pass_q.start),
+    .pass_flush(pass_q.flush),
+    .pass_cfg(pass_q.cfg),
+    .port_start(pass.start),
+    .port_cfg(pass.cfg),
     .active(active),
     .has_coarse(has_coarse),
     .wide(wide),
     .width_last(width_last),
     .height_last(height_last),
-    .coarse_width_last(coarse_width_last),
-    .coarse_height_last(coarse_height_last),
     .i2_base(i2_base),
     .i2_stride(i2_stride),
     .coarse_valid(coarse.valid),
@@ -461,7 +487,7 @@ bind sgof_warp sgof_warp_chk #(
     .pos_busy(u_pos.stage1_valid || u_pos.stage2_valid || pos_valid),
     .gen_busy(pix_valid || (active && !u_up.gen_done)),
     .fill_busy         (u_fill.queue_valid || u_fill.addr1_valid || u_fill.addr2_valid || u_fill.addr3_valid
-                        || fill.req_valid || u_fill.track_valid || u_fill.bank_we_o),
+                        || fill.req_valid || u_fill.track_valid || u_fill.beat_valid || u_fill.bank_we_o),
     .interp_busy(u_data.stage_valid != '0),
     .cache_en({
       u_data.g_bank[3].cache_en,
@@ -486,6 +512,9 @@ bind sgof_warp sgof_warp_chk #(
     .fill_rsp_valid(fill.rsp_valid),
     .fill_rsp_ready(fill.rsp_ready),
     .fill_rsp_last(fill.rsp_last),
+    .beat_valid(u_fill.beat_valid),
+    .beat_taken(u_fill.track_valid),
+    .beat_last(u_fill.beat_last),
     .out_valid(out.valid),
     .out_ready(out.ready),
     .out_sample(out.sample)

@@ -306,10 +306,14 @@ module sgof_warp_data
   assign result.w   = s5_w;
 
   // ---------------------------------------------------------------------------
-  // Result FIFO
+  // Result FIFO and output buffer
   // ---------------------------------------------------------------------------
   // Retire is held back while results in flight would not fit, so the
   // pipeline above never stalls.
+  logic         result_valid;
+  logic         result_ready;
+  warp_sample_t result_head;
+
   sgof_fifo #(
       .Width($bits(warp_sample_t)),
       .Depth(OutDepth)
@@ -320,10 +324,25 @@ module sgof_warp_data
       .in_valid_i (stage_valid[PipeDepth-1]),
       .in_ready_o (),
       .in_data_i  (result),
+      .out_valid_o(result_valid),
+      .out_ready_i(result_ready),
+      .out_data_o (result_head),
+      .count_o    (out_count)
+  );
+
+  sgof_skid #(
+      .Width($bits(warp_sample_t))
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .enable_i   (1'b1),
+      .in_valid_i (result_valid),
+      .in_ready_o (result_ready),
+      .in_data_i  (result_head),
       .out_valid_o(out_valid_o),
       .out_ready_i(out_ready_i),
-      .out_data_o (out_sample_o),
-      .count_o    (out_count)
+      .out_data_o (out_sample_o)
   );
 
 endmodule

@@ -14,6 +14,7 @@ module sgof_warp_fill
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        clear_i,
+    input  logic                        seq_flush_i,
     input  logic        [    AddrW-1:0] i2_base_i,
     input  logic        [    AddrW-1:0] i2_stride_i,
     input  logic                        push_i,
@@ -113,14 +114,14 @@ module sgof_warp_fill
   // Address pipeline: base + row * stride + 16 word
   // ---------------------------------------------------------------------------
   // The 12 x 32 product is split into two 12 x 16 halves in one stage and
-  // summed over the next two.
+  // summed over the next two. The last sum goes into the request buffer.
   logic                   addr1_valid;
   logic                   addr2_valid;
   logic                   addr3_valid;
   logic                   addr1_advance;
   logic                   addr2_advance;
   logic                   addr3_advance;
-  logic                   out_advance;
+  logic                   req_room;
   logic [       DimW-1:0] addr1_row;
   logic [   WordColW-1:0] addr1_word;
   logic [            2:0] addr1_beats;
@@ -132,8 +133,7 @@ module sgof_warp_fill
   logic [      AddrW-1:0] addr3_line;
   logic [            2:0] addr3_beats;
 
-  assign out_advance   = !req_valid_o || req_ready_i;
-  assign addr3_advance = !addr3_valid || out_advance;
+  assign addr3_advance = !addr3_valid || req_room;
   assign addr2_advance = !addr2_valid || addr3_advance;
   assign addr1_advance = !addr1_valid || addr2_advance;
   assign queue_pop     = queue_valid && addr1_advance;
@@ -143,7 +143,6 @@ module sgof_warp_fill
       addr1_valid <= 1'b0;
       addr2_valid <= 1'b0;
       addr3_valid <= 1'b0;
-      req_valid_o <= 1'b0;
     end else begin
       if (addr1_advance) begin
         addr1_valid <= queue_valid;
@@ -153,9 +152,6 @@ module sgof_warp_fill
       end
       if (addr3_advance) begin
         addr3_valid <= addr2_valid;
-      end
-      if (out_advance) begin
-        req_valid_o <= addr3_valid;
       end
     end
   end
@@ -177,11 +173,56 @@ module sgof_warp_fill
       addr3_line  <= i2_base_i + addr2_offset;
       addr3_beats <= addr2_beats;
     end
-    if (out_advance && addr3_valid) begin
-      req_addr_o  <= addr3_row + addr3_line;
-      req_beats_o <= addr3_beats;
-    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Request buffer
+  // ---------------------------------------------------------------------------
+  // The flush input clears the buffer a cycle ahead of the rest of the unit.
+  // The DMA leaves its stop in the cycle after the flush, and a request still
+  // held here would then be taken into the next pass.
+  logic [AddrW-1:0] req_addr;
+
+  assign req_addr = addr3_row + addr3_line;
+
+  sgof_skid #(
+      .Width(AddrW + 3)
+  ) u_req_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i || seq_flush_i),
+      .enable_i   (1'b1),
+      .in_valid_i (addr3_valid),
+      .in_ready_o (req_room),
+      .in_data_i  ({addr3_beats, req_addr}),
+      .out_valid_o(req_valid_o),
+      .out_ready_i(req_ready_i),
+      .out_data_o ({req_beats_o, req_addr_o})
+  );
+
+  // ---------------------------------------------------------------------------
+  // Response buffer
+  // ---------------------------------------------------------------------------
+  // The destination of every fill is reserved at its issue, so the buffer
+  // only stalls on a beat that no fill expects.
+  logic                beat_valid;
+  logic                beat_last;
+  logic [AxiDataW-1:0] beat_data;
+
+  sgof_skid #(
+      .Width(AxiDataW + 1)
+  ) u_rsp_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .enable_i   (1'b1),
+      .in_valid_i (rsp_valid_i),
+      .in_ready_o (rsp_ready_o),
+      .in_data_i  ({rsp_last_i, rsp_data_i}),
+      .out_valid_o(beat_valid),
+      .out_ready_i(track_valid),
+      .out_data_o ({beat_last, beat_data})
+  );
 
   // ---------------------------------------------------------------------------
   // Response beats into the banks
@@ -191,37 +232,36 @@ module sgof_warp_fill
   // the top address bits, so the banks hold exactly the lines of MAX_WIDTH.
   // A side fill writes its request's slot in the side bank of the row and
   // word parity.
-  logic       rsp_fire;
-  logic [1:0] rsp_beat;
+  logic       beat_fire;
+  logic [1:0] beat_index;
   logic       bank_last;
 
-  assign rsp_ready_o = track_valid;
-  assign rsp_fire    = rsp_valid_i && rsp_ready_o;
-  assign track_pop   = rsp_fire && rsp_last_i;
+  assign beat_fire = beat_valid && track_valid;
+  assign track_pop = beat_fire && beat_last;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      rsp_beat     <= '0;
+      beat_index   <= '0;
       bank_we_o    <= 1'b0;
       bank_last    <= 1'b0;
       fills_done_o <= '0;
     end else begin
-      bank_we_o    <= rsp_fire;
-      bank_last    <= rsp_fire && rsp_last_i;
+      bank_we_o    <= beat_fire;
+      bank_last    <= beat_fire && beat_last;
       fills_done_o <= fills_done_o + FillSeqW'(bank_we_o && bank_last);
-      if (rsp_fire) begin
-        rsp_beat <= rsp_last_i ? 2'd0 : rsp_beat + 2'd1;
+      if (beat_fire) begin
+        beat_index <= beat_last ? 2'd0 : beat_index + 2'd1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_fire) begin
-      bank_sel_o   <= {track_head.slot[0], track_head.word_parity ^ rsp_beat[0]};
-      bank_addr_o  <= {LineIdxW'(track_head.line), track_head.slot[SlotW-1:1], rsp_beat[1]};
+    if (beat_fire) begin
+      bank_sel_o   <= {track_head.slot[0], track_head.word_parity ^ beat_index[0]};
+      bank_addr_o  <= {LineIdxW'(track_head.line), track_head.slot[SlotW-1:1], beat_index[1]};
       bank_side_o  <= track_head.side;
       side_addr_o  <= track_head.side_slot;
-      bank_wdata_o <= rsp_data_i;
+      bank_wdata_o <= beat_data;
     end
   end
 

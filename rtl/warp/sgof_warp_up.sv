@@ -11,6 +11,8 @@ module sgof_warp_up
     input  logic                      clk_i,
     input  logic                      rst_ni,
     input  logic                      clear_i,
+    input  logic                      flush_i,
+    input  logic                      open_i,
     input  logic                      active_i,
     input  logic                      has_coarse_i,
     input  logic      [     DimW-1:0] width_last_i,
@@ -40,31 +42,27 @@ module sgof_warp_up
   } col_pair_t;
 
   // ---------------------------------------------------------------------------
-  // Coarse input slice
+  // Coarse input buffer
   // ---------------------------------------------------------------------------
-  // Two entries keep one coarse vector per clock with a ready taken from flops,
-  // so the port reaches no RAM pin in the cycle it is driven.
-  logic                 coarse_room;
+  // The buffer is cleared by a flush only. A pass start finds it empty,
+  // because a first pass takes every coarse vector of its command.
   logic                 in_valid;
   logic [FlowWordW-1:0] in_data;
   logic                 wr_ready;
 
-  assign coarse_ready_o = active_i && has_coarse_i && coarse_room;
-
-  sgof_fifo #(
-      .Width(FlowWordW),
-      .Depth(2)
-  ) u_in_fifo (
+  sgof_skid #(
+      .Width(FlowWordW)
+  ) u_in_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (coarse_valid_i && coarse_ready_o),
-      .in_ready_o (coarse_room),
+      .clear_i    (flush_i),
+      .enable_i   (open_i),
+      .in_valid_i (coarse_valid_i),
+      .in_ready_o (coarse_ready_o),
       .in_data_i  (coarse_data_i),
       .out_valid_o(in_valid),
       .out_ready_i(wr_ready),
-      .out_data_o (in_data),
-      .count_o    ()
+      .out_data_o (in_data)
   );
 
   // ---------------------------------------------------------------------------
@@ -83,14 +81,14 @@ module sgof_warp_up
   logic [PairAddrW-1:0] wr_addr;
 
   // Coarse row k overwrites row k-2, whose last reader is fine row 2k-3.
-  assign wr_done        = (wr_row > coarse_height_last_i);
-  assign wr_room        = (wr_row < DimW'(2)) || (({1'b0, rd_row} + (DimW + 2)'(2)) >= {1'b0, wr_row, 1'b0});
-  assign wr_ready       = active_i && has_coarse_i && !wr_done && wr_room;
-  assign wr_accept      = in_valid && wr_ready;
-  assign wr_last_col    = (wr_col == coarse_width_last_i);
-  assign wr_word        = wr_accept && (wr_col[0] || wr_last_col);
-  assign wr_data        = wr_col[0] ? {in_data, pair_low} : {FlowWordW'(0), in_data};
-  assign wr_addr        = PairAddrW'(wr_col >> 1);
+  assign wr_done     = (wr_row > coarse_height_last_i);
+  assign wr_room     = (wr_row < DimW'(2)) || (({1'b0, rd_row} + (DimW + 2)'(2)) >= {1'b0, wr_row, 1'b0});
+  assign wr_ready    = active_i && has_coarse_i && !wr_done && wr_room;
+  assign wr_accept   = in_valid && wr_ready;
+  assign wr_last_col = (wr_col == coarse_width_last_i);
+  assign wr_word     = wr_accept && (wr_col[0] || wr_last_col);
+  assign wr_data     = wr_col[0] ? {in_data, pair_low} : {FlowWordW'(0), in_data};
+  assign wr_addr     = PairAddrW'(wr_col >> 1);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin

@@ -7,5 +7,7 @@ rtl/common/sgof_fifo.sv
 rtl/common/sgof_fifo_chk.sv
 rtl/common/sgof_ram_sp.sv
 rtl/common/sgof_ram_1r1w.sv
+rtl/common/sgof_skid.sv
+rtl/common/sgof_pass_reg.sv
 -f rtl/warp.f
 dv/unit/warp/tb_sgof_warp.sv

@@ -287,15 +287,65 @@ module tb_sgof_warp
   // ===========================================================================
   // Cycles in which the tag stage holds a pixel without pushing it, and the
   // side fills, which serve lines whose set a queued request still reads.
+  // The round trip of a fill runs from its issue in the tag stage to the
+  // cycle its last beat leaves the response buffer, the time it holds one of
+  // the MaxFillOut tracking entries. The port latency runs from the request
+  // handshake to the first beat handshake. The shortest round trip of a
+  // four-beat fill less the shortest port latency is the unit's own share.
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     beats;
+  } fill_issue_t;
+
   logic            tag_stall;
   longint unsigned stall_cycles;
   longint unsigned side_fills;
   longint unsigned fill_beats;
+  fill_issue_t     fill_issues      [$];
+  longint unsigned fill_port_cycles [$];
+  longint unsigned fill_trip_max;
+  longint unsigned fill_trip_min;
+  longint unsigned port_latency_min;
+  bit              port_first_beat;
   bit              stats_run;
 
   assign tag_stall = dut.u_tag.held_valid && !dut.u_tag.req_push_o;
 
   always @(posedge clk) begin
+    longint unsigned trip;
+    if (!rst_n || dut.clear || fill_drop) begin
+      fill_issues.delete();
+      fill_port_cycles.delete();
+      port_first_beat = 1'b1;
+    end else begin
+      if (dut.u_fill.track_pop) begin
+        if (fill_issues.size() == 0) begin
+          $fatal(1, "fill completed at cycle %0d with none issued", cycle);
+        end
+        trip = cycle - fill_issues[0].cycle;
+        if (stats_run && trip > fill_trip_max) fill_trip_max = trip;
+        if (stats_run && fill_issues[0].beats == 4 && trip < fill_trip_min) fill_trip_min = trip;
+        void'(fill_issues.pop_front());
+      end
+      if (dut.u_tag.fill_push_o) begin
+        fill_issues.push_back('{cycle, int'(dut.u_tag.fill_entry_o.beats)});
+      end
+      if (fill.rsp_valid && fill.rsp_ready) begin
+        if (port_first_beat) begin
+          if (fill_port_cycles.size() == 0) begin
+            $fatal(1, "fill beat at cycle %0d with no request taken", cycle);
+          end
+          if (stats_run && cycle - fill_port_cycles[0] < port_latency_min) begin
+            port_latency_min = cycle - fill_port_cycles[0];
+          end
+          void'(fill_port_cycles.pop_front());
+        end
+        port_first_beat = fill.rsp_last;
+      end
+      if (fill.req_valid && fill.req_ready) begin
+        fill_port_cycles.push_back(cycle);
+      end
+    end
     if (stats_run) begin
       stall_cycles <= stall_cycles + longint'(tag_stall);
       side_fills   <= side_fills + longint'(dut.u_tag.fill_push_o && dut.u_tag.fill_entry_o.side);
@@ -463,6 +513,9 @@ module tb_sgof_warp
     stall_cycles = 0;
     side_fills = 0;
     fill_beats = 0;
+    fill_trip_max = 0;
+    fill_trip_min = 64'hffff_ffff;
+    port_latency_min = 64'hffff_ffff;
     stats_run = 1'b1;
     start_pass(PassFirst);
     start_cycle = cycle;
@@ -475,8 +528,13 @@ module tb_sgof_warp
              last_out_cycle - start_cycle);
     stats_run = 1'b0;
     $display(
-        "warp stats: level %0d, %0d cycles, %0d fills, %0d side fills, %0d fill beats, %0d tag stall cycles",
-        level, last_out_cycle - start_cycle, fill_count, side_fills, fill_beats, stall_cycles);
+        "warp stats: level %0d, %0d cycles, %0d fills, %0d side fills, %0d fill beats, %0d tag stall cycles, fill round trip up to %0d",
+        level, last_out_cycle - start_cycle, fill_count, side_fills, fill_beats, stall_cycles, fill_trip_max);
+    if (fill_trip_min != 64'hffff_ffff) begin
+      $display(
+          "warp fills: shortest round trip of a 4-beat fill %0d, shortest port latency %0d, unit share %0d",
+          fill_trip_min, port_latency_min, fill_trip_min - port_latency_min - 3);
+    end
     if (measure) begin
       $display("figure: warp_cycles_per_pixel %0.4f (%0dx%0d, fill latency %0d)",
                real'(last_out_cycle - start_cycle) / real'(scene_width * scene_height), scene_width,
@@ -516,7 +574,9 @@ module tb_sgof_warp
     @(posedge clk);
     pass.flush <= 1'b0;
     fill_drop = 1'b0;
-    @(posedge clk);
+    // The unit registers the flush, so its output buffer holds a sample for
+    // one more cycle.
+    repeat (2) @(posedge clk);
     discarding = 1'b0;
     checking   = 1'b0;
     repeat (10) @(posedge clk);
