@@ -280,20 +280,63 @@ row end.
 The fill port carries at most ``MaxFillOut`` (32) fills, each of one to four
 beats of one row from a 16-byte aligned address, returned in order. A fill is
 counted from its issue in the tag stage to its last beat, so its destination
-is reserved before the request reaches the port, and ``rsp_ready`` is high
-while any fill is outstanding. The data stage at the FIFO head waits until the
-fills issued up to its request have been written, reads one word from each
-bank it needs and interpolates. A fill beat takes its bank for the cycle.
+is reserved before the request reaches the port. The data stage at the FIFO
+head waits until the fills issued up to its request have been written, reads
+one word from each bank it needs and interpolates. A fill beat takes its bank
+for the cycle.
 
-A pixel needs at most four fills and 16 beats. At one beat per clock of fill
-bandwidth and a fill round trip under 128 cycles, which 32 outstanding fills
-then cover, the first pass takes at most 17 cycles per pixel: 16 beats and one
-retire slot. The table below lists the measured first-pass cycles per pixel
-of the warp unit at 100-cycle fill latency. The first two rows use the coarse
-flow that the bit-exact model computes for two scenes at 1280x800
+Every port of the unit is registered on its own side. The registers and the
+latency each one adds are listed below. The unit runs one cycle behind the sequencer, and the input
+buffers open from the next state of the first-pass flag, as in the other
+units. Each skid buffer (``sgof_skid``) has a flop valid and a flop ready and
+keeps one transfer per clock.
+
+====================  ==============================================  ==========
+Port                  Register                                        Latency
+====================  ==============================================  ==========
+pass control          ``sgof_pass_reg``                               1 cycle
+coarse flow           skid buffer, open in first passes with coarse   none
+                      flow, in place of the two-entry input FIFO
+fill request          skid buffer after the last address sum, in      none
+                      place of the request register
+fill response         skid buffer of 129 bits                         1 cycle
+warped samples        skid buffer after the result FIFO               1 cycle
+====================  ==============================================  ==========
+
+The fill request buffer is cleared by the flush input itself, a cycle ahead
+of the rest of the unit. The DMA leaves its stop in the cycle after the
+flush, and a request still held in the buffer would otherwise be taken into
+the next pass. ``rsp_ready`` is low only in the cycle after a reset, pass
+start or flush. The response buffer never holds a beat back, because every
+beat finds its fill at the head of the tracking queue, and the unit checker
+asserts this.
+
+A pixel needs at most four fills and 16 beats. The round trip of a fill runs
+from its issue in the tag stage to the cycle its last beat leaves the
+response buffer, which is the time it holds one of the ``MaxFillOut``
+tracking entries. The 32 entries hold 128 beats, so at one beat per clock of
+fill bandwidth and a round trip of at most 128 cycles for a four-beat fill
+with no other fill ahead of it, the first pass takes at most 17 cycles per
+pixel: 16 beats and one retire slot. The unit itself takes 6 cycles of that
+round trip, 5 from the issue to the port and one in the response buffer,
+and the three beats after the first take 3 more. The figure therefore holds
+while the DMA and the memory return the first beat of a fill at most 119
+cycles after the request handshake at the fill port. A round trip of R
+cycles above 128 raises the bound to R / 8 + 1 cycles per pixel, and keeping
+17 would take R / 4 tracking entries and as many fill bursts in the DMA.
+A request is pushed into the latency FIFO in the cycle its last fill is
+issued, so the 128 entries also let the tag stage run on at one pixel per
+clock while the head waits up to 128 cycles for its fills.
+
+In the warp unit tests at 100 cycles of fill latency the shortest port
+latency is 101 cycles and the shortest round trip of a four-beat fill is 110
+cycles (``make test``, test ``warp_rough_cycles``), within the 128 that the
+figure assumes. The table below lists the measured first-pass cycles per
+pixel of the warp unit at 100-cycle fill latency. The first two rows use the
+coarse flow that the bit-exact model computes for two scenes at 1280x800
 (``make perf``, tests ``warp_flow_perf_rotate_4deg`` and
-``warp_flow_perf_noise_pair``). The last two use random flow over a band of 16
-or 64 rows in a 640x48 frame at level 0 and a 320x48 frame at level 1
+``warp_flow_perf_noise_pair``). The last two use random flow over a band of
+16 or 64 rows in a 640x48 frame at level 0 and a 320x48 frame at level 1
 (``make test``, tests ``warp_rough_cycles``, ``warp_level1_rough_cycles`` and
 ``warp_rough_wide_cycles``).
 
@@ -303,7 +346,7 @@ Flow                        Level 0  Level 1  Level 2
 rotation 4 deg              1.049    1.078    1.068
 independent noise frames    1.035    1.077    1.068
 random, 16-row band         1.047    1.094    --
-random, 64-row band         2.925    --       --
+random, 64-row band         2.951    --       --
 ==========================  =======  =======  =======
 
 6 RAMs
@@ -761,10 +804,9 @@ iter        flow output stream to the router          The stage inputs as above,
                                                       logic, stream valids and credit grant
                                                       through up to eight gate levels) and the
                                                       pass control. Not changed in this pass.
-warp        coarse flow valid and data from the       Output FIFO, coarse and fill readies from
-            router                                    logic, fill port inputs through five to
-                                                      seven gate levels. Not changed in this
-                                                      pass.
+warp        pass control, coarse flow stream, warped  Fill port, registered on this side only,
+            sample stream                             the DMA side being left to its own
+                                                      changes.
 dma         write element data and valids (taken      ``ctl_stop_i`` (20 gate levels to the
             into flops on entry, so no input reaches  burst walkers, and a path to the command
             a RAM pin), ``ctl_idle_o`` (from a flop)  and write readies and the fill port), the
@@ -778,7 +820,8 @@ dma         write element data and valids (taken      ``ctl_stop_i`` (20 gate le
                                                       was not done in this pass.
 ==========  ========================================  ==========================================
 
-After the changes the gradient and pyramid units pass the audit on every
-port, and the sequencer on every port but the job handshake and the DMA error
-report. In the router only the two readies from the iteration unit fail it,
+After the changes the gradient, pyramid and warp units pass the audit on
+every port, and the sequencer on every port but the job handshake and the DMA
+error report. The deepest warp input is ``pass_start_i``, with four gate
+levels and 160 ps to the ready flop of the coarse input buffer. In the router only the two readies from the iteration unit fail it,
 with five gate levels into the read buffers.

@@ -9,6 +9,8 @@ rtl/common/sgof_fifo.sv
 rtl/common/sgof_fifo_chk.sv
 rtl/common/sgof_ram_sp.sv
 rtl/common/sgof_ram_1r1w.sv
+rtl/common/sgof_skid.sv
+rtl/common/sgof_pass_reg.sv
 rtl/common/sgof_beat_window.sv
 -f rtl/iter.f
 -f rtl/warp.f
