@@ -285,11 +285,11 @@ head waits until the fills issued up to its request have been written, reads
 one word from each bank it needs and interpolates. A fill beat takes its bank
 for the cycle.
 
-Every port of the unit is registered on its own side. The registers and the
-latency each one adds are listed below. The unit runs one cycle behind the sequencer, and the input
-buffers open from the next state of the first-pass flag, as in the other
-units. Each skid buffer (``sgof_skid``) has a flop valid and a flop ready and
-keeps one transfer per clock.
+Every port of the unit is registered on its own side. The unit runs one
+cycle behind the sequencer, and the input buffers open from the next state of
+the first-pass flag, as in the other units. Each skid buffer (``sgof_skid``)
+has a flop valid and a flop ready and keeps one transfer per clock. The
+registers and the latency each one adds are listed below.
 
 ====================  ==============================================  ==========
 Port                  Register                                        Latency
@@ -306,8 +306,8 @@ warped samples        skid buffer after the result FIFO               1 cycle
 The fill request buffer is cleared by the flush input itself, a cycle ahead
 of the rest of the unit. The DMA leaves its stop in the cycle after the
 flush, and a request still held in the buffer would otherwise be taken into
-the next pass. ``rsp_ready`` is low only in the cycle after a reset, pass
-start or flush. The response buffer never holds a beat back, because every
+the next pass. ``rsp_ready`` is low only during reset and for one cycle
+after each pass start or flush. The response buffer never holds a beat back, because every
 beat finds its fill at the head of the tracking queue, and the unit checker
 asserts this.
 
