@@ -81,10 +81,17 @@ module sgof_dma
   localparam int unsigned WrSelW = $clog2(NumWrCh);
   localparam int unsigned NumWindow = NumRdSrc + NumWrCh;
   localparam int unsigned NumErr = NumWindow + NumRdSrc + 1;
+  localparam int unsigned NumCmd = NumRdSrc + NumWrCh;
 
   localparam logic [2:0] SizeBeat = 3'd4;
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheMod = 4'b0011;
+
+  // Port registers
+  logic                              stop;
+  logic [ NumCmd-1:0]                cmd_held;
+  logic                              b_err_q;
+  logic [   AddrW-1:0]               b_err_addr_q;
 
   // Read sources: 0 and 1 are the channels, 2 the fill port (ARID = index)
   logic [NumRdSrc-1:0]               ar_req;
@@ -170,6 +177,78 @@ module sgof_dma
   logic                              b_err;
 
   // ---------------------------------------------------------------------------
+  // Stop and command registers
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stop <= 1'b0;
+    end else begin
+      stop <= ctl.stop;
+    end
+  end
+
+  sgof_dma_cmd_if rd0_cmd_q ();
+  sgof_dma_cmd_if rd1_cmd_q ();
+  sgof_dma_cmd_if wr0_cmd_q ();
+  sgof_dma_cmd_if wr1_cmd_q ();
+  sgof_dma_cmd_if wr2_cmd_q ();
+  sgof_dma_cmd_if fill_cmd_q ();
+
+  sgof_dma_cmd_reg u_rd0_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (rd0_cmd),
+      .chan  (rd0_cmd_q),
+      .busy_o(cmd_held[0])
+  );
+
+  sgof_dma_cmd_reg u_rd1_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (rd1_cmd),
+      .chan  (rd1_cmd_q),
+      .busy_o(cmd_held[1])
+  );
+
+  sgof_dma_cmd_reg u_fill_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (fill_cmd),
+      .chan  (fill_cmd_q),
+      .busy_o(cmd_held[2])
+  );
+
+  sgof_dma_cmd_reg u_wr0_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (wr0_cmd),
+      .chan  (wr0_cmd_q),
+      .busy_o(cmd_held[3])
+  );
+
+  sgof_dma_cmd_reg u_wr1_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (wr1_cmd),
+      .chan  (wr1_cmd_q),
+      .busy_o(cmd_held[4])
+  );
+
+  sgof_dma_cmd_reg u_wr2_cmd (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .stop_i(stop),
+      .port  (wr2_cmd),
+      .chan  (wr2_cmd_q),
+      .busy_o(cmd_held[5])
+  );
+
+  // ---------------------------------------------------------------------------
   // Read channels and fill port
   // ---------------------------------------------------------------------------
   sgof_dma_rd #(
@@ -177,8 +256,8 @@ module sgof_dma
   ) u_rd0 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (rd0_cmd),
+      .stop_i    (stop),
+      .cmd       (rd0_cmd_q),
       .out       (rd0),
       .ar_valid_o(ar_req[0]),
       .ar_grant_i(ar_grant[0]),
@@ -200,8 +279,8 @@ module sgof_dma
   ) u_rd1 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (rd1_cmd),
+      .stop_i    (stop),
+      .cmd       (rd1_cmd_q),
       .out       (rd1),
       .ar_valid_o(ar_req[1]),
       .ar_grant_i(ar_grant[1]),
@@ -221,8 +300,8 @@ module sgof_dma
   sgof_dma_fill u_fill (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (fill_cmd),
+      .stop_i    (stop),
+      .cmd       (fill_cmd_q),
       .fill      (fill),
       .ar_valid_o(ar_req[2]),
       .ar_grant_i(ar_grant[2]),
@@ -247,8 +326,8 @@ module sgof_dma
   ) u_wr0 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (wr0_cmd),
+      .stop_i    (stop),
+      .cmd       (wr0_cmd_q),
       .in        (wr0),
       .aw_valid_o(aw_req[0]),
       .aw_grant_i(aw_grant[0]),
@@ -271,8 +350,8 @@ module sgof_dma
   ) u_wr1 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (wr1_cmd),
+      .stop_i    (stop),
+      .cmd       (wr1_cmd_q),
       .in        (wr1),
       .aw_valid_o(aw_req[1]),
       .aw_grant_i(aw_grant[1]),
@@ -295,8 +374,8 @@ module sgof_dma
   ) u_wr2 (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .stop_i    (ctl.stop),
-      .cmd       (wr2_cmd),
+      .stop_i    (stop),
+      .cmd       (wr2_cmd_q),
       .in        (wr2),
       .aw_valid_o(aw_req[2]),
       .aw_grant_i(aw_grant[2]),
@@ -327,7 +406,7 @@ module sgof_dma
 
   assign ch_req     = (rd_out < RdOutW'(MaxRdOut)) ? ar_req[NumRdCh-1:0] : '0;
   assign fill_first = ar_req[FillSrc] && (fill_turn || (ch_req == '0));
-  assign ar_load    = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc]) && !ctl.stop;
+  assign ar_load    = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc]) && !stop;
   assign ch_load    = ar_load && !fill_first;
 
   sgof_dma_arb #(
@@ -431,7 +510,7 @@ module sgof_dma
   // Write address
   // ---------------------------------------------------------------------------
   assign aw_load = (!aw_valid || m_axi_awready_i) && (aw_req != '0)
-      && (wr_out < WrOutW'(MaxWrOut)) && !ctl.stop;
+      && (wr_out < WrOutW'(MaxWrOut)) && !stop;
 
   sgof_dma_arb #(
       .Count(NumWrCh)
@@ -578,6 +657,20 @@ module sgof_dma
   assign b_fire         = m_axi_bvalid_i && m_axi_bready_o && b_order_valid;
   assign b_err          = b_fire && m_axi_bresp_i[1];
 
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      b_err_q <= 1'b0;
+    end else begin
+      b_err_q <= b_err;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_err) begin
+      b_err_addr_q <= b_order_addr;
+    end
+  end
+
   always_comb begin
     for (int ch = 0; ch < NumWrCh; ch++) begin
       wr_b_valid[ch] = b_fire && (b_order_ch == WrSelW'(ch));
@@ -588,9 +681,11 @@ module sgof_dma
   // Error report
   // ---------------------------------------------------------------------------
   // One slot a source: window errors of the read sources and write channels,
-  // then bus errors of the read sources and of B
-  assign err_new      = {b_err, rd_bus_err, wr_win_err, rd_win_err};
-  assign err_new_addr = {b_order_addr, rd_bus_addr, wr_win_addr, rd_win_addr};
+  // then bus errors of the read sources and of B. A read bus error comes
+  // straight from the R register, so that an error reaches the sequencer two
+  // cycles after its R beat.
+  assign err_new      = {b_err_q, rd_bus_err, wr_win_err, rd_win_err};
+  assign err_new_addr = {b_err_addr_q, rd_bus_addr, wr_win_addr, rd_win_addr};
 
   sgof_dma_err #(
       .NumWindow(NumWindow),
@@ -612,14 +707,15 @@ module sgof_dma
   // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
-  // Registered, so idle lags the channels by a cycle. The sequencer samples
-  // it only from the second stop cycle on, when nothing new can start.
+  // Registered, so idle lags the channels by a cycle. A burst can still be
+  // loaded in the first cycle of the port stop, but only by a channel that
+  // is busy then, so idle is low for it.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ctl.idle <= 1'b1;
     end else begin
       ctl.idle <= (rd_busy == '0) && (wr_busy == '0) && (rd_out == '0) && (wr_out == '0)
-          && !ar_valid && !aw_valid && !w_valid && !w_order_valid && !r_valid;
+          && (cmd_held == '0) && !ar_valid && !aw_valid && !w_valid && !w_order_valid && !r_valid;
     end
   end
 

@@ -2,8 +2,9 @@
 // sgof_dma_err.sv : DMA error slots and report
 // =============================================================================
 
-// One slot a source, reported lowest index first. A bus error that finds its
-// slot still pending is merged into it.
+// One slot a source, reported lowest index first. An error is reported in
+// the cycle after it arrives unless a lower slot is pending. A bus error that
+// finds its slot still pending is merged into it.
 module sgof_dma_err
   import sgof_pkg::*;
 #(
@@ -24,17 +25,19 @@ module sgof_dma_err
 
   logic [NumErr-1:0]            pending;
   logic [NumErr-1:0][AddrW-1:0] slot_addr;
+  logic [NumErr-1:0]            waiting;
   logic [NumErr-1:0]            pick;
 
-  assign pick = pending & (~pending + NumErr'(1));
+  assign waiting = pending | new_i;
+  assign pick    = waiting & (~waiting + NumErr'(1));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pending <= '0;
       valid_o <= 1'b0;
     end else begin
-      valid_o <= (pending != '0);
-      pending <= (pending & ~pick) | new_i;
+      valid_o <= (waiting != '0);
+      pending <= (pending & ~pick) | (new_i & ~(pick & ~pending));
     end
   end
 
@@ -46,7 +49,7 @@ module sgof_dma_err
     end
     for (int slot = 0; slot < NumErr; slot++) begin
       if (pick[slot]) begin
-        addr_o <= slot_addr[slot];
+        addr_o <= pending[slot] ? slot_addr[slot] : new_addr_i[slot];
         kind_o <= (slot < NumWindow) ? DmaErrWindow : DmaErrBus;
       end
     end

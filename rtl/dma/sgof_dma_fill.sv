@@ -61,6 +61,9 @@ module sgof_dma_fill
   logic [   AddrW-1:0] req_addr;
   logic [         2:0] req_beats;
   logic [         1:0] req_count;
+  logic                req_push;
+  logic [         1:0] req_kept;
+  logic                req_ready_q;
   logic                crosses;
   logic [         2:0] first_beats;
   logic                second_pending;
@@ -106,7 +109,7 @@ module sgof_dma_fill
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
-  assign cmd.ready = rst_ni && !busy && !stop_i;
+  assign cmd.ready = !busy && !stop_i;
   assign cmd.done  = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -162,7 +165,7 @@ module sgof_dma_fill
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (flush),
-      .in_valid_i (fill.req_valid && fill.req_ready),
+      .in_valid_i (req_push),
       .in_ready_o (),
       .in_data_i  ({fill.req_beats, fill.req_addr}),
       .out_valid_o(req_valid),
@@ -171,7 +174,21 @@ module sgof_dma_fill
       .count_o    (req_count)
   );
 
-  assign fill.req_ready = rst_ni && !flush && (req_count != 2'd2);
+  // The ready is a flop, made from the entries that this cycle leaves and the
+  // request on the port. A request taken in the first cycle of a flush is
+  // dropped with the queue.
+  assign req_push = fill.req_valid && req_ready_q;
+  assign req_kept = req_count - 2'(req_pop);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      req_ready_q <= 1'b0;
+    end else begin
+      req_ready_q <= !flush && (req_push ? (req_kept == '0) : (req_kept != 2'd2));
+    end
+  end
+
+  assign fill.req_ready = req_ready_q;
 
   // ---------------------------------------------------------------------------
   // Split at 4 KB
@@ -324,10 +341,8 @@ module sgof_dma_fill
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       win_err_o <= 1'b0;
-      bus_err_o <= 1'b0;
     end else begin
       win_err_o <= check_fail;
-      bus_err_o <= r_valid_i && r_err_i && !burst_err_seen;
     end
   end
 
@@ -335,10 +350,11 @@ module sgof_dma_fill
     if (check_fail) begin
       win_addr_o <= check_addr;
     end
-    if (r_valid_i && r_err_i && !burst_err_seen) begin
-      bus_addr_o <= inflight_addr;
-    end
   end
+
+  // Bus errors leave unregistered, because the R beat is already registered
+  assign bus_err_o  = r_valid_i && r_err_i && !burst_err_seen;
+  assign bus_addr_o = inflight_addr;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -358,7 +374,7 @@ module sgof_dma_fill
     end
   end
 
-  assign fill.rsp_valid = rst_ni && rsp_valid && !flush;
+  assign fill.rsp_valid = rsp_valid;
   assign fill.rsp_data = rsp_data;
   assign fill.rsp_last = rsp_last;
 

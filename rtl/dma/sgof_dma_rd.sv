@@ -74,15 +74,16 @@ module sgof_dma_rd
   logic                      take;
   logic                      row_end;
   logic                      beat_end;
-  logic                      out_valid;
-  logic       [   ElemW-1:0] out_data;
-  logic                      out_eol;
-  logic                      out_eof;
+  logic                      last_elem;
+  logic                      draining;
+  logic       [   ElemW-1:0] elem;
+  logic                      skid_ready;
+  logic                      skid_clear;
 
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
-  assign cmd.ready = rst_ni && !active && !discard && !stop_i;
+  assign cmd.ready = !active && !discard && !stop_i;
   assign cmd.done  = done;
   assign accept    = cmd.valid && cmd.ready;
   assign empty_cmd = (cmd.cmd.rows == '0) || (cmd.cmd.row_len == '0);
@@ -96,11 +97,11 @@ module sgof_dma_rd
       blocked <= 1'b0;
       done    <= 1'b0;
     end else begin
-      done <= (accept && empty_cmd) || (out_valid && out.ready && out_eof && !discard);
+      done <= (accept && empty_cmd) || (draining && !out.valid && !discard);
 
       if (accept && !empty_cmd) begin
         active <= 1'b1;
-      end else if (out_valid && out.ready && out_eof) begin
+      end else if (draining && !out.valid) begin
         active <= 1'b0;
       end
 
@@ -190,10 +191,8 @@ module sgof_dma_rd
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       win_err_o <= 1'b0;
-      bus_err_o <= 1'b0;
     end else begin
       win_err_o <= gen_fail;
-      bus_err_o <= r_valid_i && r_err_i && !burst_err_seen;
     end
   end
 
@@ -201,10 +200,11 @@ module sgof_dma_rd
     if (gen_fail) begin
       win_addr_o <= gen_addr;
     end
-    if (r_valid_i && r_err_i && !burst_err_seen) begin
-      bus_addr_o <= inflight_addr;
-    end
   end
+
+  // Bus errors leave unregistered, because the R beat is already registered
+  assign bus_err_o  = r_valid_i && r_err_i && !burst_err_seen;
+  assign bus_addr_o = inflight_addr;
 
   // ---------------------------------------------------------------------------
   // Beat buffer
@@ -231,52 +231,61 @@ module sgof_dma_rd
   // ---------------------------------------------------------------------------
   // Unpacker
   // ---------------------------------------------------------------------------
-  assign take       = beat_valid && active && !discard && (!out_valid || out.ready);
+  assign take       = beat_valid && active && !discard && skid_ready;
   assign row_end    = (col == last_col);
   assign beat_end   = row_end || (index == last_index);
   assign beat_ready = take && beat_end;
+  assign last_elem  = row_end && (row == last_row);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || discard) begin
-      out_valid <= 1'b0;
-      col       <= '0;
-      row       <= '0;
-      index     <= '0;
+      col      <= '0;
+      row      <= '0;
+      index    <= '0;
+      draining <= 1'b0;
     end else begin
       if (take) begin
-        out_valid <= 1'b1;
-        index     <= beat_end ? '0 : index + 4'd1;
-        col       <= row_end ? '0 : col + DimW'(1);
+        index <= beat_end ? '0 : index + 4'd1;
+        col   <= row_end ? '0 : col + DimW'(1);
         if (row_end) begin
           row <= (row == last_row) ? '0 : row + DimW'(1);
         end
-      end else if (out.ready) begin
-        out_valid <= 1'b0;
       end
 
-      // Cleared with the stop that sets discard, so that valid needs no mask
-      if (stop_i && active) begin
-        out_valid <= 1'b0;
+      // The command ends once its last element has left the output buffer
+      if (take && last_elem) begin
+        draining <= 1'b1;
+      end else if (!out.valid) begin
+        draining <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (take) begin
-      out_eol <= row_end;
-      out_eof <= row_end && (row == last_row);
-      unique case (esize)
-        Elem1:   out_data <= ElemW'(beat_data[8*index+:8]);
-        Elem2:   out_data <= ElemW'(beat_data[16*index[2:0]+:16]);
-        Elem4:   out_data <= ElemW'(beat_data[32*index[1:0]+:32]);
-        default: out_data <= beat_data[64*index[0]+:64];
-      endcase
-    end
+  always_comb begin
+    unique case (esize)
+      Elem1:   elem = ElemW'(beat_data[8*index+:8]);
+      Elem2:   elem = ElemW'(beat_data[16*index[2:0]+:16]);
+      Elem4:   elem = ElemW'(beat_data[32*index[1:0]+:32]);
+      default: elem = beat_data[64*index[0]+:64];
+    endcase
   end
 
-  assign out.valid = rst_ni && out_valid;
-  assign out.data  = out_data;
-  assign out.eol   = out_eol;
-  assign out.eof   = out_eof;
+  // Output buffer, cleared with the stop that sets discard
+  assign skid_clear = (stop_i && active) || discard;
+
+  sgof_skid #(
+      .Width(ElemW + 2)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (skid_clear),
+      .enable_i   (1'b1),
+      .in_valid_i (take),
+      .in_ready_o (skid_ready),
+      .in_data_i  ({last_elem, row_end, elem}),
+      .out_valid_o(out.valid),
+      .out_ready_i(out.ready),
+      .out_data_o ({out.eof, out.eol, out.data})
+  );
 
 endmodule

@@ -73,6 +73,9 @@ module sgof_dma_wr
   logic                        elem_valid;
   logic       [     ElemW-1:0] elem_data;
   logic                        elem_release;
+  logic       [  ElemSpaceW:0] elem_room;
+  logic                        in_ready_q;
+  logic                        elem_open;
 
   // Packer
   logic       [      DimW-1:0] last_col;
@@ -101,7 +104,7 @@ module sgof_dma_wr
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
-  assign cmd.ready = rst_ni && !active && !discard && !stop_i;
+  assign cmd.ready = !active && !discard && !stop_i;
   assign cmd.done  = done;
   assign accept    = cmd.valid && cmd.ready;
   assign empty_cmd = (cmd.cmd.rows == '0) || (cmd.cmd.row_len == '0);
@@ -161,19 +164,37 @@ module sgof_dma_wr
   // Element buffer
   // ---------------------------------------------------------------------------
   // Elements are registered on arrival, so that no input reaches the element
-  // RAM. The element in the register already counts against the space.
-  assign in.ready = rst_ni && (!active || discard || stop_i || (elem_space > ElemSpaceW'(elem_push)));
+  // RAM. The ready is a flop, made from the room that the next cycle leaves
+  // after the element in the register and, if valid is high, the element on
+  // the port. A channel without a command has the whole buffer free, so it
+  // takes and drops every element.
+  assign elem_room = (ElemSpaceW + 1)'(elem_space) + (ElemSpaceW + 1)'(elem_release)
+      - (ElemSpaceW + 1)'(elem_push);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= in.valid ? (elem_room > (ElemSpaceW + 1)'(1)) : (elem_room != '0);
+    end
+  end
+
+  assign in.ready = in_ready_q;
+
+  // Elements may follow the port handshake of the command at once, so they
+  // are kept from the cycle in which the channel takes the command
+  assign elem_open = (active || (accept && !empty_cmd)) && !discard && !stop_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       elem_push <= 1'b0;
     end else begin
-      elem_push <= in.valid && active && !discard && !stop_i;
+      elem_push <= in.valid && elem_open;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in.valid && active && !discard && !stop_i) begin
+    if (in.valid && elem_open) begin
       elem_in <= in.data;
     end
   end

@@ -5,6 +5,7 @@ rtl/if/sgof_stream_if.sv
 rtl/if/sgof_wr_if.sv
 rtl/if/sgof_fill_if.sv
 rtl/common/sgof_fifo.sv
+rtl/common/sgof_skid.sv
 rtl/common/sgof_fifo_chk.sv
 rtl/common/sgof_ram_1r1w.sv
 -f rtl/dma.f

@@ -443,10 +443,28 @@ module sgof_dma_tb;
   // Monitors
   // ---------------------------------------------------------------------------
   logic            stop_before;
+  logic            stop_before2;
   logic            ar_before;
   logic            aw_before;
   longint unsigned window_lo   [NumCmd];
   longint unsigned window_hi   [NumCmd];
+
+  // Commands as their channels take them from the command registers
+  logic            chan_cmd_fire[NumCmd];
+  dma_cmd_t        chan_cmd     [NumCmd];
+
+  assign chan_cmd_fire[Rd0]  = u_dut.rd0_cmd_q.valid && u_dut.rd0_cmd_q.ready;
+  assign chan_cmd_fire[Rd1]  = u_dut.rd1_cmd_q.valid && u_dut.rd1_cmd_q.ready;
+  assign chan_cmd_fire[Wr0]  = u_dut.wr0_cmd_q.valid && u_dut.wr0_cmd_q.ready;
+  assign chan_cmd_fire[Wr1]  = u_dut.wr1_cmd_q.valid && u_dut.wr1_cmd_q.ready;
+  assign chan_cmd_fire[Wr2]  = u_dut.wr2_cmd_q.valid && u_dut.wr2_cmd_q.ready;
+  assign chan_cmd_fire[Fill] = u_dut.fill_cmd_q.valid && u_dut.fill_cmd_q.ready;
+  assign chan_cmd[Rd0]       = u_dut.rd0_cmd_q.cmd;
+  assign chan_cmd[Rd1]       = u_dut.rd1_cmd_q.cmd;
+  assign chan_cmd[Wr0]       = u_dut.wr0_cmd_q.cmd;
+  assign chan_cmd[Wr1]       = u_dut.wr1_cmd_q.cmd;
+  assign chan_cmd[Wr2]       = u_dut.wr2_cmd_q.cmd;
+  assign chan_cmd[Fill]      = u_dut.fill_cmd_q.cmd;
 
   always @(posedge clk) begin
     cycle++;
@@ -458,9 +476,9 @@ module sgof_dma_tb;
         if (cmd_done[ch]) begin
           done_count[ch]++;
         end
-        if (cmd_valid[ch] && cmd_ready[ch]) begin
-          window_lo[ch] = longint'(cmd_data[ch].win_lo);
-          window_hi[ch] = longint'(cmd_data[ch].win_hi);
+        if (chan_cmd_fire[ch]) begin
+          window_lo[ch] = longint'(chan_cmd[ch].win_lo);
+          window_hi[ch] = longint'(chan_cmd[ch].win_hi);
         end
       end
       if (ctl.err_valid) begin
@@ -471,11 +489,12 @@ module sgof_dma_tb;
         $display("[%0d] error %s at %h", cycle, seen.kind.name(), seen.addr);
       end
 
-      // A burst loaded after stop was seen would show a new VALID
-      if (stop_before && stop && arvalid && ar_before) begin
+      // The DMA registers stop, so a burst may still be loaded in the first
+      // stop cycle and show a new VALID in the second, but never later
+      if (stop_before2 && stop_before && stop && arvalid && ar_before) begin
         $fatal(1, "read burst at %h issued during stop", araddr);
       end
-      if (stop_before && stop && awvalid && aw_before) begin
+      if (stop_before2 && stop_before && stop && awvalid && aw_before) begin
         $fatal(1, "write burst at %h issued during stop", awaddr);
       end
 
@@ -515,9 +534,47 @@ module sgof_dma_tb;
     end else begin
       fill_bursts = 0;
     end
-    stop_before <= stop;
-    ar_before   <= !arvalid || arready;
+    stop_before  <= stop;
+    stop_before2 <= stop_before;
+    ar_before    <= !arvalid || arready;
     aw_before   <= !awvalid || awready;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error report latency
+  // ---------------------------------------------------------------------------
+  // ctl.err_valid must be high in the second cycle after the R or B handshake
+  // of the first error response of a test, so that the sequencer can stop
+  // every burst within the five cycles that the interface allows.
+  localparam int unsigned ErrReportCycles = 2;
+
+  bit          resp_err_seen = 0;
+  bit          resp_err_timed = 0;
+  int unsigned resp_err_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_err_seen = 0;
+    end else begin
+      if (resp_err_seen) begin
+        resp_err_wait++;
+        if (ctl.err_valid) begin
+          if (resp_err_wait != ErrReportCycles) begin
+            $fatal(1, "error reported %0d cycles after its response, expected %0d", resp_err_wait,
+                   ErrReportCycles);
+          end
+          resp_err_seen  = 0;
+          resp_err_timed = 1;
+        end else if (resp_err_wait >= ErrReportCycles) begin
+          $fatal(1, "error response not reported within %0d cycles", ErrReportCycles);
+        end
+      end
+      if (!resp_err_seen && !resp_err_timed
+          && ((rvalid && rready && rresp[1]) || (bvalid && bready && bresp[1]))) begin
+        resp_err_seen = 1;
+        resp_err_wait = 0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -543,7 +600,7 @@ module sgof_dma_tb;
   int unsigned     window_fills = 0;
   int unsigned     window_contested = 0;
 
-  assign ar_free    = (!arvalid || arready) && !stop;
+  assign ar_free    = (!arvalid || arready) && !u_dut.stop;
   assign ar_request = {u_dut.ar_req[2], u_dut.ch_req};
   assign ar_granted = u_dut.ar_grant;
 
