@@ -60,10 +60,6 @@ module sgof_dma_fill
   logic                req_pop;
   logic [   AddrW-1:0] req_addr;
   logic [         2:0] req_beats;
-  logic [         1:0] req_count;
-  logic                req_push;
-  logic [         1:0] req_kept;
-  logic                req_ready_q;
   logic                crosses;
   logic [         2:0] first_beats;
   logic                second_pending;
@@ -151,44 +147,30 @@ module sgof_dma_fill
     end
   end
 
-  assign busy = discard || (req_count != '0) || second_pending || split_valid || check_valid
+  assign busy = discard || req_valid || second_pending || split_valid || check_valid
       || (outstanding != '0) || rsp_valid;
   assign busy_o = busy;
 
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  sgof_fifo #(
-      .Width(ReqW),
-      .Depth(2)
+  // Two entries with a registered ready. The ready falls in the cycle after
+  // a flush starts, so a request taken in the first cycle of a flush is
+  // dropped with the queue.
+  sgof_skid #(
+      .Width(ReqW)
   ) u_requests (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (flush),
-      .in_valid_i (req_push),
-      .in_ready_o (),
+      .enable_i   (1'b1),
+      .in_valid_i (fill.req_valid),
+      .in_ready_o (fill.req_ready),
       .in_data_i  ({fill.req_beats, fill.req_addr}),
       .out_valid_o(req_valid),
       .out_ready_i(req_pop),
-      .out_data_o ({req_beats, req_addr}),
-      .count_o    (req_count)
+      .out_data_o ({req_beats, req_addr})
   );
-
-  // The ready is a flop, made from the entries that this cycle leaves and the
-  // request on the port. A request taken in the first cycle of a flush is
-  // dropped with the queue.
-  assign req_push = fill.req_valid && req_ready_q;
-  assign req_kept = req_count - 2'(req_pop);
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      req_ready_q <= 1'b0;
-    end else begin
-      req_ready_q <= !flush && (req_push ? (req_kept == '0) : (req_kept != 2'd2));
-    end
-  end
-
-  assign fill.req_ready = req_ready_q;
 
   // ---------------------------------------------------------------------------
   // Split at 4 KB

@@ -76,6 +76,8 @@ module sgof_dma_wr
   logic       [  ElemSpaceW:0] elem_room;
   logic                        in_ready_q;
   logic                        elem_open;
+  logic                        elem_arrived;
+  logic                        elem_kept;
 
   // Packer
   logic       [      DimW-1:0] last_col;
@@ -182,22 +184,28 @@ module sgof_dma_wr
   assign in.ready = in_ready_q;
 
   // Elements may follow the port handshake of the command at once, so they
-  // are kept from the cycle in which the channel takes the command
+  // are kept from the cycle in which the channel takes the command. Whether
+  // the channel keeps an element is registered beside it, so that valid
+  // passes no gate before its flop.
   assign elem_open = (active || (accept && !empty_cmd)) && !discard && !stop_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      elem_push <= 1'b0;
+      elem_arrived <= 1'b0;
+      elem_kept    <= 1'b0;
     end else begin
-      elem_push <= in.valid && elem_open;
+      elem_arrived <= in.valid;
+      elem_kept    <= elem_open;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (in.valid && elem_open) begin
+    if (in.valid) begin
       elem_in <= in.data;
     end
   end
+
+  assign elem_push = elem_arrived && elem_kept;
 
   sgof_dma_buf #(
       .Depth(WrCredits),
