@@ -1340,14 +1340,17 @@ module sgof_tb;
   endfunction
 
   // Reads: eight bursts a round, each holding its slot for L plus its beats
-  // and three cycles of turn-around, or eight bursts of R beats if that is
+  // and two cycles of turn-around, or eight bursts of R beats if that is
   // longer. The last round is delivered and its last row taken after that.
+  localparam longint unsigned ReadSetup = 7;
+  localparam longint unsigned SlotTurn = 2;
+
   function automatic longint unsigned read_time(longint unsigned bursts, longint unsigned beats,
                                                 longint unsigned total_beats, longint unsigned width);
     longint unsigned round;
     longint unsigned cycles;
     if (bursts == 0) return 0;
-    round = rd_lat() + beats + 3;
+    round = rd_lat() + beats + SlotTurn;
     if (MaxRdOut * beats > round) round = MaxRdOut * beats;
     cycles = ((bursts + MaxRdOut - 1) / MaxRdOut - 1) * round + MaxRdOut * beats + width;
     return cycles > total_beats ? cycles : total_beats;
@@ -1448,7 +1451,7 @@ module sgof_tb;
       end
       writes = write_time(writes, beats, written);
       pixels = larger(larger(w * h + 2 * h, reads), writes);
-      total += 6 + rd_lat() + 5 + pixels + drain + tail;
+      total += ReadSetup + rd_lat() + 5 + pixels + drain + tail;
     end
     if (desc_pyramid_only(d)) return total - 1;
 
@@ -1475,7 +1478,7 @@ module sgof_tb;
           end
           fills = stream_total(d, "new", l);
           bound_fill_beats += fills;
-          start = 6 + rd_lat() + 5 + rd_lat() + 8 * beats + 24;
+          start = ReadSetup + rd_lat() + 5 + rd_lat() + 8 * beats + 24;
 
           // pads, then the chain latency with the gradient unit
           drain = (w + 1) * (1 + active) + 19 * active + 19 + 2;
@@ -1485,7 +1488,7 @@ module sgof_tb;
                              stream_total(d, "flow", l) + stream_total(d, "rec", l), w);
           writes = write_time(stream_bursts(d, "flow", l), stream_beats(d, "flow", l), stream_total(d, "flow", l));
           fills  = 0;
-          start  = 6 + rd_lat() + 5 + beats + 1;
+          start  = ReadSetup + rd_lat() + 5 + beats + 1;
           drain  = (w + 1) * active + 19 * active + 2;
         end
         pixels = larger(larger(w * h + fills, reads), writes);

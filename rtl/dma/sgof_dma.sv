@@ -95,6 +95,7 @@ module sgof_dma
 
   // Read sources: 0 and 1 are the channels, 2 the fill port (ARID = index)
   logic [NumRdSrc-1:0]               ar_req;
+  logic                              rd_slot;
   logic [ NumRdCh-1:0]               ch_req;
   logic [ NumRdCh-1:0]               ch_grant;
   logic                              ch_load;
@@ -399,12 +400,15 @@ module sgof_dma
   // The channels share MaxRdOut bursts and the fill port has its own
   // MaxFillOut. A waiting fill takes the AR slot after every channel burst
   // loaded ahead of it, so it waits for at most one channel burst, and a
-  // channel for at most two fills and one burst of the other channel.
+  // channel for at most two fills and one burst of the other channel. A slot
+  // is free again in the cycle the last beat of its burst is in the R
+  // register, so the next burst on it takes AR two cycles after that beat.
   if (FillArId != AxiIdW'(FillSrc)) begin : g_fill_id_check
     $error("sgof_dma: FillArId must equal the fill source index");
   end
 
-  assign ch_req     = (rd_out < RdOutW'(MaxRdOut)) ? ar_req[NumRdCh-1:0] : '0;
+  assign rd_slot    = (rd_out < RdOutW'(MaxRdOut)) || ch_r_last;
+  assign ch_req     = rd_slot ? ar_req[NumRdCh-1:0] : '0;
   assign fill_first = ar_req[FillSrc] && (fill_turn || (ch_req == '0));
   assign ar_load    = (!ar_valid || m_axi_arready_i) && ((ch_req != '0) || ar_req[FillSrc]) && !stop;
   assign ch_load    = ar_load && !fill_first;

@@ -642,6 +642,52 @@ module sgof_dma_tb;
   end
 
   // ---------------------------------------------------------------------------
+  // Read slot turn-around
+  // ---------------------------------------------------------------------------
+  // Cycles from the last R beat of a channel burst that frees one of the
+  // MaxRdOut slots to the AR handshake of the next channel burst, counted
+  // while slot_window is set, AR is ready and a channel request is waiting.
+  localparam int unsigned SlotTurnCycles = 2;
+
+  bit          slot_window = 0;
+  int unsigned slot_bursts = 0;
+  int unsigned slot_timer = 0;
+  bit          slot_timing = 0;
+  int unsigned slot_turns = 0;
+  int unsigned slot_turn_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_bursts = 0;
+      slot_timing = 0;
+    end else begin
+      if (slot_timing) begin
+        slot_timer++;
+        if (arvalid && arready && arid != FillArId) begin
+          slot_turns++;
+          if (slot_timer > slot_turn_max) begin
+            slot_turn_max = slot_timer;
+          end
+          slot_timing = 0;
+        end else if (!arready || (arvalid && arid == FillArId)) begin
+          slot_timing = 0;
+        end
+      end
+      if (slot_window && !slot_timing && rvalid && rready && rlast && rid != FillArId
+          && slot_bursts == MaxRdOut && u_dut.ar_req[1:0] != '0) begin
+        slot_timing = 1;
+        slot_timer  = 0;
+      end
+      if (arvalid && arready && arid != FillArId) begin
+        slot_bursts++;
+      end
+      if (rvalid && rready && rlast && rid != FillArId) begin
+        slot_bursts--;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Command helpers
   // ---------------------------------------------------------------------------
   function automatic int unsigned esize_bytes(elem_size_e esize);
@@ -1457,6 +1503,32 @@ module sgof_dma_tb;
     wait_fills();
   endtask
 
+  // Rows of one beat on both channels at a short latency with AR always
+  // ready, so that every channel burst waits for a slot. The next burst must
+  // take AR within SlotTurnCycles of the beat that frees its slot.
+  task automatic test_slot_turn();
+    real rate;
+    set_traffic(8, 0, 0);
+    slot_window = 1;
+    fork
+      run_read(Rd0, make_cmd(64'hF400_0000, 64'h0010, 2, 3000, Elem8));
+      run_read(Rd1, make_cmd(64'hF500_0000, 64'h0010, 2, 3000, Elem8));
+    join
+    slot_window = 0;
+    $display("slot turn-around: %0d turns, at most %0d cycles", slot_turns, slot_turn_max);
+    if (slot_turns < 500) begin
+      $fatal(1, "only %0d bursts waited for a slot", slot_turns);
+    end
+    if (slot_turn_max > SlotTurnCycles) begin
+      $fatal(1, "next burst took AR %0d cycles after the beat that freed its slot, bound %0d", slot_turn_max,
+             SlotTurnCycles);
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      rate = real'(rd_seen[ch]) / real'(rd_last[ch] - rd_first[ch] + 1);
+      $display("rd%0d: %0d elements at %0.3f per clock", ch, rd_seen[ch], rate);
+    end
+  endtask
+
   // SLVERR on one fill burst, then stop and clean fills
   task automatic test_bus_error_fill();
     fill_req_t req;
@@ -1511,6 +1583,7 @@ module sgof_dma_tb;
       "first_pass_slow_ar":    test_first_pass_fill_flood(90);
       "fill_wait":             test_fill_wait(0);
       "fill_wait_slow_ar":     test_fill_wait(95);
+      "slot_turn":             test_slot_turn();
       "cross_4k":              test_cross_4k();
       "fill_mixed":            test_fill_mixed();
       "fill_outstanding":      test_fill_outstanding();
