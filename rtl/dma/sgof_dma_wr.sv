@@ -73,11 +73,10 @@ module sgof_dma_wr
   logic                        elem_valid;
   logic       [     ElemW-1:0] elem_data;
   logic                        elem_release;
-  logic       [  ElemSpaceW:0] elem_room;
-  logic                        in_ready_q;
   logic                        elem_open;
   logic                        elem_arrived;
   logic                        elem_kept;
+  logic                        elem_taken;
 
   // Packer
   logic       [      DimW-1:0] last_col;
@@ -165,47 +164,31 @@ module sgof_dma_wr
   // ---------------------------------------------------------------------------
   // Element buffer
   // ---------------------------------------------------------------------------
-  // Elements are registered on arrival, so that no input reaches the element
-  // RAM. The ready is a flop, made from the room that the next cycle leaves
-  // after the element in the register and, if valid is high, the element on
-  // the port. A channel without a command has the whole buffer free, so it
-  // takes and drops every element.
-  assign elem_room = (ElemSpaceW + 1)'(elem_space) + (ElemSpaceW + 1)'(elem_release)
-      - (ElemSpaceW + 1)'(elem_push);
+  // Elements arrive through a two-entry skid buffer, so that no input reaches
+  // the element RAM and the ready is a flop. Whether the channel keeps an
+  // element is decided on arrival and travels with it. An element is kept
+  // from the cycle in which the channel takes its command, because elements
+  // may follow the port handshake of the command at once. A producer holds
+  // no more credits than the buffer has room, so the skid output never waits
+  // and the ready stays high for every element that has a credit.
+  assign elem_open  = (active || (accept && !empty_cmd)) && !discard && !stop_i;
+  assign elem_push  = elem_arrived && elem_kept && !discard;
+  assign elem_taken = !elem_kept || discard || (elem_space != '0);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      in_ready_q <= 1'b0;
-    end else begin
-      in_ready_q <= in.valid ? (elem_room > (ElemSpaceW + 1)'(1)) : (elem_room != '0);
-    end
-  end
-
-  assign in.ready = in_ready_q;
-
-  // Elements may follow the port handshake of the command at once, so they
-  // are kept from the cycle in which the channel takes the command. Whether
-  // the channel keeps an element is registered beside it, so that valid
-  // passes no gate before its flop.
-  assign elem_open = (active || (accept && !empty_cmd)) && !discard && !stop_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      elem_arrived <= 1'b0;
-      elem_kept    <= 1'b0;
-    end else begin
-      elem_arrived <= in.valid;
-      elem_kept    <= elem_open;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in.valid) begin
-      elem_in <= in.data;
-    end
-  end
-
-  assign elem_push = elem_arrived && elem_kept;
+  sgof_skid #(
+      .Width(ElemW + 1)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .enable_i   (1'b1),
+      .in_valid_i (in.valid),
+      .in_ready_o (in.ready),
+      .in_data_i  ({elem_open, in.data}),
+      .out_valid_o(elem_arrived),
+      .out_ready_i(elem_taken),
+      .out_data_o ({elem_kept, elem_in})
+  );
 
   sgof_dma_buf #(
       .Depth(WrCredits),
