@@ -346,7 +346,7 @@ section 3.1), and n the beats of the longest row burst of the read channels.
 Term                           Cycles                           Counted
 =============================  ===============================  ===============
 Descriptor check and layout    3 (PYR_LEVELS + 1) + 9           once a job
-Read setup                     6                                every pass
+Read setup                     7                                every pass
 Read return                    L + 5                            every pass
 Second read stream             n + 1                            later pass
 First warped sample            L + 8 n + 24                     first pass
@@ -363,7 +363,8 @@ Pass change                    5, or 4 after the last pass      every pass
 
 The descriptor check issues one buffer product a clock into a multiplier of
 three stages (Sungrebe-OF Microarchitecture, section 2). The read setup is the
-command, the four steps of the burst walker and the AR register. The read
+command, the command register of the channel, the four steps of the burst
+walker and the AR register. The read
 return adds the R register, the beat buffer and the unpacker. In a later pass the first burst of one read channel returns behind
 that of the other, because R beats come one a clock. In a first pass the first
 warped sample needs its coarse rows, the warp pipeline, a line fill that waits
@@ -373,11 +374,11 @@ bursts, and the data stage.
 Pixels are taken one a clock unless the reads or the writes are slower. N is
 the number of read bursts of the pass, counting the bursts that a 4 KB
 boundary splits, and B its read beats. Eight bursts are in flight, and a
-burst holds its slot for L plus its beats and three cycles of turn-around (R
-register, slot count and AR register), unless the R beats of eight bursts take
-longer. The last round is delivered in at most 8 n beats and its last row is
-taken one pixel a clock, so
-``R = max((ceil(N / 8) - 1) max(L + n + 3, 8 n) + 8 n + W, B)``. For the
+burst holds its slot for L plus its beats and two cycles of turn-around (R
+register and AR register), unless the R beats of eight bursts take longer.
+The last round is delivered in at most 8 n beats and its last row is taken
+one pixel a clock, so
+``R = max((ceil(N / 8) - 1) max(L + n + 2, 8 n) + 8 n + W, B)``. For the
 writes, with Nw bursts of at most nw beats and Bw beats in all,
 ``Rw = max(ceil(Nw / 8) (Lw + nw + 5), Bw)``. In a first pass a line-fill
 beat takes its cache bank for a cycle (Sungrebe-OF Microarchitecture, section
@@ -423,6 +424,16 @@ job took 19,817. The replicated-rows term counted one row for every stage,
 which is short by a row at an odd stage height, and it was made to count r_l
 rows. The pyramid stages then came to form their last output row one input
 row earlier, so that a stage runs no replicated row at an even height and
-one at an odd height. The bound of that job is 20,439 cycles. The job took
-19,719 cycles then, and takes 19,747 with the registers that the unit ports
-gained since (``make test``, ``cycles_64x64_three_levels``).
+one at an odd height. The bound of that job became 20,439 cycles. The job
+took 19,719 cycles then, and 19,747 with the registers that the unit ports
+gained since.
+
+The DMA then registered its ports toward the other units. The command
+register of each channel adds one cycle to the read setup of every pass,
+seven cycles in the bound of that job, which became 20,446 cycles. The job
+took 19,753.
+The turn-around of a read slot had been three cycles, because the slot was
+counted free only a cycle after the last beat had left the R register. The
+slot is now free in the cycle of that beat, so the turn-around is two cycles.
+The bound of that job is 20,442 cycles, and the job takes 19,746
+(``make test``, ``cycles_64x64_three_levels``).

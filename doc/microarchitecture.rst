@@ -190,7 +190,11 @@ Write bursts            ``MaxWrOut``      W0, W1 and W2 (8 bursts)
 R0 and R1 take the AR channel in round-robin order. A fill that waits behind
 a channel burst takes the next slot, so the channels and the fill port
 alternate while both request. Fills never take one of the ``MaxRdOut`` slots
-of the channels, and a channel requests only while one of them is free. The
+of the channels, and a channel requests only while one of them is free. A
+slot is free again in the cycle in which the last beat of its burst is in the
+R register, so with ARREADY high the next burst on that slot takes its AR
+handshake two cycles after the last R beat of the one before. The two cycles
+are the R register and the AR register, which the chip ports need. The
 wait of a request is counted in free cycles of the AR register, which are
 the cycles in which it is empty or ARREADY is high, and so every cycle while
 ARREADY stays high. The maximum waits are listed below, and the DMA checker
@@ -217,13 +221,56 @@ its last beat. An assertion in the DMA checker enforces this rule. A bus error
 on a fill burst is reported with the burst address, and its beats are still
 delivered until the sequencer stops the job.
 
-On ``stop`` the DMA issues no new burst and discards the rest of every
-command. The sequencer withdraws a command the DMA has not yet taken, and a
-write channel drops elements that arrive during the stop without returning
-credit. It completes every outstanding burst, drops the read data, and raises
-``idle`` from a register in the cycle after nothing is outstanding. A channel
-keeps discarding until its own bursts have completed, even if ``stop`` is
-released earlier.
+The DMA registers ``stop`` on entry, so it acts one cycle after the port.
+From then on the DMA issues no new burst and discards the rest of every
+command, so a burst can still be loaded into the AR or AW register in the
+first cycle of ``stop`` and shows a new VALID in the second. The sequencer
+withdraws a command the DMA has not yet taken at its port, and a command that
+waits in the command register of its channel is dropped. A write channel
+drops elements that arrive during the stop without returning credit. The DMA
+completes every outstanding burst, drops the read data, and raises ``idle``
+from a register in the cycle after nothing is outstanding. A channel keeps
+discarding until its own bursts have completed, even if ``stop`` is released
+earlier. A burst loaded in the first cycle of ``stop`` comes from a channel
+that is busy in that cycle, so ``idle`` is low for it.
+
+An error is reported on ``err_valid`` with its kind and burst address, one
+error a cycle, lowest source first. A bus error on R is reported in the second
+cycle after the R handshake of its first failing beat, and a bus error on B in
+the second cycle after its B handshake. The sequencer raises ``stop`` in the
+next cycle, and the DMA acts on it one cycle later. The last burst after a
+failing response can therefore start in the fourth cycle after it, one cycle
+inside the five that the interface datasheet allows (Sungrebe-OF Interface
+Datasheet, section 4.2).
+
+Every port of the DMA toward another unit is registered in the DMA, as
+listed below.
+
+==================  ==========================================================
+Port                Register in the DMA
+==================  ==========================================================
+``stop``            one flop, which every use of the stop reads
+Commands            a command register per channel, with a ready flop that is
+                    high only while the channel is free
+Read streams        a two-entry skid buffer (``sgof_skid``) after the
+                    unpacker, with valid and ready from flops
+Write streams       valid and data into flops, and a ready flop made from the
+                    buffer room of the next cycle
+Fill requests       a two-entry skid buffer in front of the split stage
+Fill responses      the response register behind the R register
+``done``, ``idle``  flops
+Error report        flops
+Credit returns      flops
+==================  ==========================================================
+
+A channel takes its command from the command register in the cycle after the
+port handshake, which adds one cycle from a command to the start of its
+channel. The port ready rises one cycle after the channel becomes free. A
+write channel keeps elements that arrive from the cycle in which it takes its
+command. Because a producer holds no more credits than the buffer has room,
+the registered ready is high whenever the producer holds a credit. The read
+streams and the write streams keep one element per clock, and the fill port
+one beat per clock.
 
 No input of the DMA from another unit reaches a RAM pin. A write channel
 registers each element as it arrives and writes it into its element buffer in
@@ -765,20 +812,26 @@ warp        coarse flow valid and data from the       Output FIFO, coarse and fi
             router                                    logic, fill port inputs through five to
                                                       seven gate levels. Not changed in this
                                                       pass.
-dma         write element data and valids (taken      ``ctl_stop_i`` (20 gate levels to the
-            into flops on entry, so no input reaches  burst walkers, and a path to the command
-            a RAM pin), ``ctl_idle_o`` (from a flop)  and write readies and the fill port), the
-                                                      commands (12 to 15 levels) and their
-                                                      valids, ``rd0_ready_i`` and
-                                                      ``rd1_ready_i`` (7 to 8 levels), the
-                                                      command readies, write readies and fill
-                                                      port readies and valids (from logic).
-                                                      Registering them changes the stop
-                                                      handshake or adds command latency, and
-                                                      was not done in this pass.
+dma         ``ctl_stop_i``, the commands, their       The error report, which the sequencer
+            readies and done pulses, ``ctl_idle_o``,  takes into logic (see seq). The fill
+            the read and write streams with their     port, which the warp unit takes into
+            readies and credit returns                logic (see warp). The AXI ports are chip
+                                                      ports with the budget of the chip
+                                                      interface.
 ==========  ========================================  ==========================================
 
 After the changes the gradient and pyramid units pass the audit on every
 port, and the sequencer on every port but the job handshake and the DMA error
 report. In the router only the two readies from the iteration unit fail it,
 with five gate levels into the read buffers.
+
+The DMA ports were registered after that audit, as section 4 describes, and
+the DMA unit was audited again. It passes on every port toward another unit.
+Its inputs from other units reach no macro pin and pass at most four gate
+levels before their first flop (``rd0_ready_i``, 244 ps at the slow
+corner), ``ctl_stop_i`` passes one, and each of its outputs toward other
+units leaves from a flop or is a constant (``fill_cmd_done_o``). On the chip
+side ``m_axi_awready_i`` and ``m_axi_arready_i`` pass 12 and 11 gate levels,
+``m_axi_wready_i`` 8 and ``m_axi_bvalid_i`` 6, and the AXI VALID and READY
+outputs are gated with ``rst_ni``, because the interface requires them low
+during reset.

@@ -637,7 +637,8 @@ that holds them.
    * - Warp, cache fills, flow outside the frame
      - ``warp_*`` tests
      - ``dv/unit/warp/tests.txt``
-   * - DMA bursts, 4 KB and row ends, windows, errors, stop, AR waits
+   * - DMA bursts, 4 KB and row ends, windows, errors and their report
+       latency, stop, AR waits, read slot turn-around
      - every test of the list
      - ``dv/unit/dma/tests.txt``
    * - Registers, queue, completion FIFO, sequencer
@@ -782,7 +783,7 @@ splits at 4 KB boundaries. The bound holds only while every I2 row is filled
 once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
-The bound of this job is 20,439 cycles, and the job takes 19,747. The first
+The bound of this job is 20,442 cycles, and the job takes 19,746. The first
 bound of the datasheet, 19,131 cycles, left out terms that the breakdown
 below shows, and the test failed against it.
 
@@ -1283,9 +1284,10 @@ testbench.
 ==============
 
 No check of the test lists fails. The breakdown of section 5.3 found the
-cost listed below, which the Sungrebe-OF Microarchitecture does not state.
-The rate bound of the Sungrebe-OF Interface Datasheet, section 7.1, includes
-it, and the RTL is unchanged. The breakdown also found a descriptor check of
+cost listed below, which the Sungrebe-OF Microarchitecture did not state.
+The RTL now frees a read slot a cycle sooner, and the microarchitecture
+(section 4) and the rate bound of the Sungrebe-OF Interface Datasheet,
+section 7.1, state the two cycles that remain. The breakdown also found a descriptor check of
 14 cycles for each buffer product, which the sequencer now replaces by one
 product a clock (Sungrebe-OF Microarchitecture, section 2), and a
 replicated row below the frame in every pyramid stage, which a stage now
@@ -1298,11 +1300,13 @@ runs only at an odd height (section 6).
    * - Cost
      - Issue
    * - Read slot turn-around
-     - A channel read burst frees its slot one cycle after the registered R
+     - A channel read burst freed its slot one cycle after the registered R
        beat, and the next burst is issued through the AR register, so the
-       next burst on a slot takes its AR handshake three cycles after the
-       last R beat of the one before. An arbiter that counted a slot freed in
-       the same cycle would save one of the three. This was not tried.
+       next burst on a slot took its AR handshake three cycles after the
+       last R beat of the one before. The arbiter now counts a slot free in
+       the cycle its last beat is in the R register, so the turn-around is
+       two cycles, the R register and the AR register. The DMA test
+       ``slot_turn`` checks the two cycles on bursts that wait for a slot.
 
 8 Formal proofs
 ===============
@@ -1811,6 +1815,11 @@ The rows below left the table because their line is gone.
      - The pipelined multiplier of the descriptor check replaced the
        shift-add multiplier in ``sgof_seq_mul``, and its ``done_q`` register,
        whose two clears the faults set, is gone.
+   * - M34
+     - The read channel of the DMA passes its elements through a skid
+       buffer with a registered ready, so the unpacker no longer takes the
+       ready of its consumer, and the term ``out.ready`` of the take that
+       the fault changed is gone.
 
 Three rows were then drawn with the same script to bring the table back to
 30 lines, one from the control units and two from the datapath units, with
@@ -1828,7 +1837,8 @@ now names its new line. M08 names the new line of the pair address in
 9.4 Results
 -----------
 
-The table holds 30 rows. A run of the first 27 rows by ``make mutants`` in a
+The table held 30 rows for the runs below, and holds 29 since M34 left it.
+A run of the first 27 rows by ``make mutants`` in a
 clean clone ended with ``mutants: 27 passed, 0 failed`` after 5 min 27 s on
 the 8-core build machine. The three new rows were then run alone by the same
 script and ended with M31 and M32 killed and M33 proved equivalent.
