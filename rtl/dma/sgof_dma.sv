@@ -89,7 +89,7 @@ module sgof_dma
 
   // Port registers
   logic                              stop;
-  logic [ NumCmd-1:0]                cmd_held;
+  logic [  NumCmd-1:0]               cmd_held;
   logic                              b_err_q;
   logic [   AddrW-1:0]               b_err_addr_q;
 
@@ -513,8 +513,7 @@ module sgof_dma
   // ---------------------------------------------------------------------------
   // Write address
   // ---------------------------------------------------------------------------
-  assign aw_load = (!aw_valid || m_axi_awready_i) && (aw_req != '0)
-      && (wr_out < WrOutW'(MaxWrOut)) && !stop;
+  assign aw_load = (!aw_valid || m_axi_awready_i) && (aw_req != '0) && (wr_out < WrOutW'(MaxWrOut)) && !stop;
 
   sgof_dma_arb #(
       .Count(NumWrCh)

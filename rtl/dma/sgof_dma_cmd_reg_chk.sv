@@ -25,7 +25,9 @@ module sgof_dma_cmd_reg_chk
   // A command waits unchanged until its channel takes it or a stop drops it
   a_held_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      chan_valid && !chan_ready && !stop_i |=> chan_valid && $stable(chan_cmd));
+      chan_valid && !chan_ready && !stop_i |=> chan_valid && $stable(
+      chan_cmd
+  ));
 
   a_dropped_in_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chan_valid && stop_i |=> !chan_valid);

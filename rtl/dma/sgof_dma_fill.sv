@@ -175,10 +175,10 @@ module sgof_dma_fill
   // ---------------------------------------------------------------------------
   // Split at 4 KB
   // ---------------------------------------------------------------------------
-  assign crosses        = (req_addr[11:6] == 6'h3F) && ((3'(req_addr[5:4]) + req_beats) > 3'd4);
-  assign first_beats    = crosses ? (3'd4 - 3'(req_addr[5:4])) : req_beats;
-  assign split_free     = !split_valid || check_load;
-  assign req_pop        = split_free && req_valid && (second_pending || !crosses);
+  assign crosses     = (req_addr[11:6] == 6'h3F) && ((3'(req_addr[5:4]) + req_beats) > 3'd4);
+  assign first_beats = crosses ? (3'd4 - 3'(req_addr[5:4])) : req_beats;
+  assign split_free  = !split_valid || check_load;
+  assign req_pop     = split_free && req_valid && (second_pending || !crosses);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush) begin
@@ -280,9 +280,9 @@ module sgof_dma_fill
   end
 
   assign entries_stored = outstanding - OutW'(entry_write);
-  assign inflight_pop   = r_valid_i && r_last_i;
-  assign head_read      = inflight_pop ? (entries_stored > OutW'(1)) : (!head_loaded && (entries_stored != '0));
-  assign head_ptr       = inflight_pop ? inflight_rd_ptr + PtrW'(1) : inflight_rd_ptr;
+  assign inflight_pop = r_valid_i && r_last_i;
+  assign head_read = inflight_pop ? (entries_stored > OutW'(1)) : (!head_loaded && (entries_stored != '0));
+  assign head_ptr = inflight_pop ? inflight_rd_ptr + PtrW'(1) : inflight_rd_ptr;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -171,8 +171,8 @@ module sgof_dma_wr
   // may follow the port handshake of the command at once. A producer holds
   // no more credits than the buffer has room, so the skid output never waits
   // and the ready stays high for every element that has a credit.
-  assign elem_open  = (active || (accept && !empty_cmd)) && !discard && !stop_i;
-  assign elem_push  = elem_arrived && elem_kept && !discard;
+  assign elem_open = (active || (accept && !empty_cmd)) && !discard && !stop_i;
+  assign elem_push = elem_arrived && elem_kept && !discard;
   assign elem_taken = !elem_kept || discard || (elem_space != '0);
 
   sgof_skid #(
