@@ -169,9 +169,12 @@ module sgof_dma_rd
     end
   end
 
+  // One entry more than the bursts a channel can have outstanding, because a
+  // burst can be granted in the cycle in which the last beat of another
+  // leaves
   sgof_fifo #(
       .Width(AddrW),
-      .Depth(MaxRdOut)
+      .Depth(MaxRdOut + 1)
   ) u_inflight (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),

@@ -10,8 +10,15 @@ module sgof_dma_rd_chk (
     input logic r_valid_i,
     input logic beat_ram_we,
     input logic beat_ram_re,
-    input logic beat_ram_stored
+    input logic beat_ram_stored,
+    input logic ar_grant_i,
+    input logic inflight_ready
 );
+
+  // Burst addresses
+  a_inflight_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_grant_i |-> inflight_ready)
+  else $error("burst granted with its address queue full");
 
   // Beat RAM write enable
   a_beat_ram_we_no_beat :
@@ -41,5 +48,7 @@ bind sgof_dma_rd sgof_dma_rd_chk u_sgof_dma_rd_chk (
     .r_valid_i      (r_valid_i),
     .beat_ram_we    (u_buf.u_ram.we_i),
     .beat_ram_re    (u_buf.u_ram.re_i),
-    .beat_ram_stored(u_buf.stored != '0)
+    .beat_ram_stored(u_buf.stored != '0),
+    .ar_grant_i     (ar_grant_i),
+    .inflight_ready (u_inflight.in_ready_o)
 );

@@ -1504,8 +1504,9 @@ module sgof_dma_tb;
   endtask
 
   // Rows of one beat on both channels at a short latency with AR always
-  // ready, so that every channel burst waits for a slot. The next burst must
-  // take AR within SlotTurnCycles of the beat that frees its slot.
+  // ready, so that every channel burst waits for a slot, then on R0 alone at
+  // a longer latency, so that one channel holds every slot. The next burst
+  // must take AR within SlotTurnCycles of the beat that frees its slot.
   task automatic test_slot_turn();
     real rate;
     set_traffic(8, 0, 0);
@@ -1514,6 +1515,8 @@ module sgof_dma_tb;
       run_read(Rd0, make_cmd(64'hF400_0000, 64'h0010, 2, 3000, Elem8));
       run_read(Rd1, make_cmd(64'hF500_0000, 64'h0010, 2, 3000, Elem8));
     join
+    set_traffic(20, 0, 0);
+    run_read(Rd0, make_cmd(64'hF600_0000, 64'h0010, 2, 1000, Elem8));
     slot_window = 0;
     $display("slot turn-around: %0d turns, at most %0d cycles", slot_turns, slot_turn_max);
     if (slot_turns < 500) begin
