@@ -1856,8 +1856,10 @@ alone took 456 s. The results are listed below.
 After the
 multiplier change, M22, M24, M34 and M35 were run alone by the same script
 (``--only``) and ended with ``mutants: 4 passed, 0 failed``, and M08 was run
-alone after the pyramid change and killed. The other rows were not run again
-on these changes. The results are listed below.
+alone after the pyramid change and killed. After the DMA ports were
+registered, the DMA rows M18, M21, M23, M25 to M29, M31 and M35 were run alone
+by the same script and were killed or proved equivalent as listed below. The
+other rows were not run again on these changes. The results are listed below.
 
 .. list-table::
    :header-rows: 1
