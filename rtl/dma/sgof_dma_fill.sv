@@ -60,7 +60,6 @@ module sgof_dma_fill
   logic                req_pop;
   logic [   AddrW-1:0] req_addr;
   logic [         2:0] req_beats;
-  logic [         1:0] req_count;
   logic                crosses;
   logic [         2:0] first_beats;
   logic                second_pending;
@@ -106,7 +105,7 @@ module sgof_dma_fill
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
-  assign cmd.ready = rst_ni && !busy && !stop_i;
+  assign cmd.ready = !busy && !stop_i;
   assign cmd.done  = 1'b0;
 
   always_ff @(posedge clk_i) begin
@@ -148,38 +147,38 @@ module sgof_dma_fill
     end
   end
 
-  assign busy = discard || (req_count != '0) || second_pending || split_valid || check_valid
+  assign busy = discard || req_valid || second_pending || split_valid || check_valid
       || (outstanding != '0) || rsp_valid;
   assign busy_o = busy;
 
   // ---------------------------------------------------------------------------
   // Request queue
   // ---------------------------------------------------------------------------
-  sgof_fifo #(
-      .Width(ReqW),
-      .Depth(2)
+  // Two entries with a registered ready. The ready falls in the cycle after
+  // a flush starts, so a request taken in the first cycle of a flush is
+  // dropped with the queue.
+  sgof_skid #(
+      .Width(ReqW)
   ) u_requests (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (flush),
-      .in_valid_i (fill.req_valid && fill.req_ready),
-      .in_ready_o (),
+      .enable_i   (1'b1),
+      .in_valid_i (fill.req_valid),
+      .in_ready_o (fill.req_ready),
       .in_data_i  ({fill.req_beats, fill.req_addr}),
       .out_valid_o(req_valid),
       .out_ready_i(req_pop),
-      .out_data_o ({req_beats, req_addr}),
-      .count_o    (req_count)
+      .out_data_o ({req_beats, req_addr})
   );
-
-  assign fill.req_ready = rst_ni && !flush && (req_count != 2'd2);
 
   // ---------------------------------------------------------------------------
   // Split at 4 KB
   // ---------------------------------------------------------------------------
-  assign crosses        = (req_addr[11:6] == 6'h3F) && ((3'(req_addr[5:4]) + req_beats) > 3'd4);
-  assign first_beats    = crosses ? (3'd4 - 3'(req_addr[5:4])) : req_beats;
-  assign split_free     = !split_valid || check_load;
-  assign req_pop        = split_free && req_valid && (second_pending || !crosses);
+  assign crosses     = (req_addr[11:6] == 6'h3F) && ((3'(req_addr[5:4]) + req_beats) > 3'd4);
+  assign first_beats = crosses ? (3'd4 - 3'(req_addr[5:4])) : req_beats;
+  assign split_free  = !split_valid || check_load;
+  assign req_pop     = split_free && req_valid && (second_pending || !crosses);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || flush) begin
@@ -281,9 +280,9 @@ module sgof_dma_fill
   end
 
   assign entries_stored = outstanding - OutW'(entry_write);
-  assign inflight_pop   = r_valid_i && r_last_i;
-  assign head_read      = inflight_pop ? (entries_stored > OutW'(1)) : (!head_loaded && (entries_stored != '0));
-  assign head_ptr       = inflight_pop ? inflight_rd_ptr + PtrW'(1) : inflight_rd_ptr;
+  assign inflight_pop = r_valid_i && r_last_i;
+  assign head_read = inflight_pop ? (entries_stored > OutW'(1)) : (!head_loaded && (entries_stored != '0));
+  assign head_ptr = inflight_pop ? inflight_rd_ptr + PtrW'(1) : inflight_rd_ptr;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -324,10 +323,8 @@ module sgof_dma_fill
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       win_err_o <= 1'b0;
-      bus_err_o <= 1'b0;
     end else begin
       win_err_o <= check_fail;
-      bus_err_o <= r_valid_i && r_err_i && !burst_err_seen;
     end
   end
 
@@ -335,10 +332,11 @@ module sgof_dma_fill
     if (check_fail) begin
       win_addr_o <= check_addr;
     end
-    if (r_valid_i && r_err_i && !burst_err_seen) begin
-      bus_addr_o <= inflight_addr;
-    end
   end
+
+  // Bus errors leave unregistered, because the R beat is already registered
+  assign bus_err_o  = r_valid_i && r_err_i && !burst_err_seen;
+  assign bus_addr_o = inflight_addr;
 
   // ---------------------------------------------------------------------------
   // Responses
@@ -358,7 +356,7 @@ module sgof_dma_fill
     end
   end
 
-  assign fill.rsp_valid = rst_ni && rsp_valid && !flush;
+  assign fill.rsp_valid = rsp_valid;
   assign fill.rsp_data = rsp_data;
   assign fill.rsp_last = rsp_last;
 

@@ -73,6 +73,10 @@ module sgof_dma_wr
   logic                        elem_valid;
   logic       [     ElemW-1:0] elem_data;
   logic                        elem_release;
+  logic                        elem_open;
+  logic                        elem_arrived;
+  logic                        elem_kept;
+  logic                        elem_taken;
 
   // Packer
   logic       [      DimW-1:0] last_col;
@@ -101,7 +105,7 @@ module sgof_dma_wr
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
-  assign cmd.ready = rst_ni && !active && !discard && !stop_i;
+  assign cmd.ready = !active && !discard && !stop_i;
   assign cmd.done  = done;
   assign accept    = cmd.valid && cmd.ready;
   assign empty_cmd = (cmd.cmd.rows == '0) || (cmd.cmd.row_len == '0);
@@ -160,23 +164,31 @@ module sgof_dma_wr
   // ---------------------------------------------------------------------------
   // Element buffer
   // ---------------------------------------------------------------------------
-  // Elements are registered on arrival, so that no input reaches the element
-  // RAM. The element in the register already counts against the space.
-  assign in.ready = rst_ni && (!active || discard || stop_i || (elem_space > ElemSpaceW'(elem_push)));
+  // Elements arrive through a two-entry skid buffer, so that no input reaches
+  // the element RAM and the ready is a flop. Whether the channel keeps an
+  // element is decided on arrival and travels with it. An element is kept
+  // from the cycle in which the channel takes its command, because elements
+  // may follow the port handshake of the command at once. A producer holds
+  // no more credits than the buffer has room, so the skid output never waits
+  // and the ready stays high for every element that has a credit.
+  assign elem_open = (active || (accept && !empty_cmd)) && !discard && !stop_i;
+  assign elem_push = elem_arrived && elem_kept && !discard;
+  assign elem_taken = !elem_kept || discard || (elem_space != '0);
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      elem_push <= 1'b0;
-    end else begin
-      elem_push <= in.valid && active && !discard && !stop_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (in.valid && active && !discard && !stop_i) begin
-      elem_in <= in.data;
-    end
-  end
+  sgof_skid #(
+      .Width(ElemW + 1)
+  ) u_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (1'b0),
+      .enable_i   (1'b1),
+      .in_valid_i (in.valid),
+      .in_ready_o (in.ready),
+      .in_data_i  ({elem_open, in.data}),
+      .out_valid_o(elem_arrived),
+      .out_ready_i(elem_taken),
+      .out_data_o ({elem_kept, elem_in})
+  );
 
   sgof_dma_buf #(
       .Depth(WrCredits),

@@ -443,10 +443,28 @@ module sgof_dma_tb;
   // Monitors
   // ---------------------------------------------------------------------------
   logic            stop_before;
+  logic            stop_before2;
   logic            ar_before;
   logic            aw_before;
   longint unsigned window_lo   [NumCmd];
   longint unsigned window_hi   [NumCmd];
+
+  // Commands as their channels take them from the command registers
+  logic            chan_cmd_fire[NumCmd];
+  dma_cmd_t        chan_cmd     [NumCmd];
+
+  assign chan_cmd_fire[Rd0]  = u_dut.rd0_cmd_q.valid && u_dut.rd0_cmd_q.ready;
+  assign chan_cmd_fire[Rd1]  = u_dut.rd1_cmd_q.valid && u_dut.rd1_cmd_q.ready;
+  assign chan_cmd_fire[Wr0]  = u_dut.wr0_cmd_q.valid && u_dut.wr0_cmd_q.ready;
+  assign chan_cmd_fire[Wr1]  = u_dut.wr1_cmd_q.valid && u_dut.wr1_cmd_q.ready;
+  assign chan_cmd_fire[Wr2]  = u_dut.wr2_cmd_q.valid && u_dut.wr2_cmd_q.ready;
+  assign chan_cmd_fire[Fill] = u_dut.fill_cmd_q.valid && u_dut.fill_cmd_q.ready;
+  assign chan_cmd[Rd0]       = u_dut.rd0_cmd_q.cmd;
+  assign chan_cmd[Rd1]       = u_dut.rd1_cmd_q.cmd;
+  assign chan_cmd[Wr0]       = u_dut.wr0_cmd_q.cmd;
+  assign chan_cmd[Wr1]       = u_dut.wr1_cmd_q.cmd;
+  assign chan_cmd[Wr2]       = u_dut.wr2_cmd_q.cmd;
+  assign chan_cmd[Fill]      = u_dut.fill_cmd_q.cmd;
 
   always @(posedge clk) begin
     cycle++;
@@ -458,9 +476,9 @@ module sgof_dma_tb;
         if (cmd_done[ch]) begin
           done_count[ch]++;
         end
-        if (cmd_valid[ch] && cmd_ready[ch]) begin
-          window_lo[ch] = longint'(cmd_data[ch].win_lo);
-          window_hi[ch] = longint'(cmd_data[ch].win_hi);
+        if (chan_cmd_fire[ch]) begin
+          window_lo[ch] = longint'(chan_cmd[ch].win_lo);
+          window_hi[ch] = longint'(chan_cmd[ch].win_hi);
         end
       end
       if (ctl.err_valid) begin
@@ -471,11 +489,12 @@ module sgof_dma_tb;
         $display("[%0d] error %s at %h", cycle, seen.kind.name(), seen.addr);
       end
 
-      // A burst loaded after stop was seen would show a new VALID
-      if (stop_before && stop && arvalid && ar_before) begin
+      // The DMA registers stop, so a burst may still be loaded in the first
+      // stop cycle and show a new VALID in the second, but never later
+      if (stop_before2 && stop_before && stop && arvalid && ar_before) begin
         $fatal(1, "read burst at %h issued during stop", araddr);
       end
-      if (stop_before && stop && awvalid && aw_before) begin
+      if (stop_before2 && stop_before && stop && awvalid && aw_before) begin
         $fatal(1, "write burst at %h issued during stop", awaddr);
       end
 
@@ -515,9 +534,47 @@ module sgof_dma_tb;
     end else begin
       fill_bursts = 0;
     end
-    stop_before <= stop;
-    ar_before   <= !arvalid || arready;
+    stop_before  <= stop;
+    stop_before2 <= stop_before;
+    ar_before    <= !arvalid || arready;
     aw_before   <= !awvalid || awready;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Error report latency
+  // ---------------------------------------------------------------------------
+  // ctl.err_valid must be high in the second cycle after the R or B handshake
+  // of the first error response of a test, so that the sequencer can stop
+  // every burst within the five cycles that the interface allows.
+  localparam int unsigned ErrReportCycles = 2;
+
+  bit          resp_err_seen = 0;
+  bit          resp_err_timed = 0;
+  int unsigned resp_err_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_err_seen = 0;
+    end else begin
+      if (resp_err_seen) begin
+        resp_err_wait++;
+        if (ctl.err_valid) begin
+          if (resp_err_wait != ErrReportCycles) begin
+            $fatal(1, "error reported %0d cycles after its response, expected %0d", resp_err_wait,
+                   ErrReportCycles);
+          end
+          resp_err_seen  = 0;
+          resp_err_timed = 1;
+        end else if (resp_err_wait >= ErrReportCycles) begin
+          $fatal(1, "error response not reported within %0d cycles", ErrReportCycles);
+        end
+      end
+      if (!resp_err_seen && !resp_err_timed
+          && ((rvalid && rready && rresp[1]) || (bvalid && bready && bresp[1]))) begin
+        resp_err_seen = 1;
+        resp_err_wait = 0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -543,7 +600,7 @@ module sgof_dma_tb;
   int unsigned     window_fills = 0;
   int unsigned     window_contested = 0;
 
-  assign ar_free    = (!arvalid || arready) && !stop;
+  assign ar_free    = (!arvalid || arready) && !u_dut.stop;
   assign ar_request = {u_dut.ar_req[2], u_dut.ch_req};
   assign ar_granted = u_dut.ar_grant;
 
@@ -580,6 +637,52 @@ module sgof_dma_tb;
         if (ar_request[2] && ar_request[1:0] != '0) begin
           window_contested++;
         end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read slot turn-around
+  // ---------------------------------------------------------------------------
+  // Cycles from the last R beat of a channel burst that frees one of the
+  // MaxRdOut slots to the AR handshake of the next channel burst, counted
+  // while slot_window is set, AR is ready and a channel request is waiting.
+  localparam int unsigned SlotTurnCycles = 2;
+
+  bit          slot_window = 0;
+  int unsigned slot_bursts = 0;
+  int unsigned slot_timer = 0;
+  bit          slot_timing = 0;
+  int unsigned slot_turns = 0;
+  int unsigned slot_turn_max = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_bursts = 0;
+      slot_timing = 0;
+    end else begin
+      if (slot_timing) begin
+        slot_timer++;
+        if (arvalid && arready && arid != FillArId) begin
+          slot_turns++;
+          if (slot_timer > slot_turn_max) begin
+            slot_turn_max = slot_timer;
+          end
+          slot_timing = 0;
+        end else if (!arready || (arvalid && arid == FillArId)) begin
+          slot_timing = 0;
+        end
+      end
+      if (slot_window && !slot_timing && rvalid && rready && rlast && rid != FillArId
+          && slot_bursts == MaxRdOut && u_dut.ar_req[1:0] != '0) begin
+        slot_timing = 1;
+        slot_timer  = 0;
+      end
+      if (arvalid && arready && arid != FillArId) begin
+        slot_bursts++;
+      end
+      if (rvalid && rready && rlast && rid != FillArId) begin
+        slot_bursts--;
       end
     end
   end
@@ -1400,6 +1503,35 @@ module sgof_dma_tb;
     wait_fills();
   endtask
 
+  // Rows of one beat on both channels at a short latency with AR always
+  // ready, so that every channel burst waits for a slot, then on R0 alone at
+  // a longer latency, so that one channel holds every slot. The next burst
+  // must take AR within SlotTurnCycles of the beat that frees its slot.
+  task automatic test_slot_turn();
+    real rate;
+    set_traffic(8, 0, 0);
+    slot_window = 1;
+    fork
+      run_read(Rd0, make_cmd(64'hF400_0000, 64'h0010, 2, 3000, Elem8));
+      run_read(Rd1, make_cmd(64'hF500_0000, 64'h0010, 2, 3000, Elem8));
+    join
+    set_traffic(20, 0, 0);
+    run_read(Rd0, make_cmd(64'hF600_0000, 64'h0010, 2, 1000, Elem8));
+    slot_window = 0;
+    $display("slot turn-around: %0d turns, at most %0d cycles", slot_turns, slot_turn_max);
+    if (slot_turns < 500) begin
+      $fatal(1, "only %0d bursts waited for a slot", slot_turns);
+    end
+    if (slot_turn_max > SlotTurnCycles) begin
+      $fatal(1, "next burst took AR %0d cycles after the beat that freed its slot, bound %0d", slot_turn_max,
+             SlotTurnCycles);
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      rate = real'(rd_seen[ch]) / real'(rd_last[ch] - rd_first[ch] + 1);
+      $display("rd%0d: %0d elements at %0.3f per clock", ch, rd_seen[ch], rate);
+    end
+  endtask
+
   // SLVERR on one fill burst, then stop and clean fills
   task automatic test_bus_error_fill();
     fill_req_t req;
@@ -1454,6 +1586,7 @@ module sgof_dma_tb;
       "first_pass_slow_ar":    test_first_pass_fill_flood(90);
       "fill_wait":             test_fill_wait(0);
       "fill_wait_slow_ar":     test_fill_wait(95);
+      "slot_turn":             test_slot_turn();
       "cross_4k":              test_cross_4k();
       "fill_mixed":            test_fill_mixed();
       "fill_outstanding":      test_fill_outstanding();
