@@ -15,7 +15,7 @@ through it and reported only faults they could show. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-7). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-12). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -249,3 +249,70 @@ listed below.
      - No rows within 4 um left and right of a macro, so such a channel
        holds no cells.
      - ``make pnr``: warp unit power grid check
+   * - CL-8
+     - Every unit was laid out with 50 ps minimum delays on inputs and
+       outputs. An output minimum of 50 lets an output change as early as
+       the edge, while the unit behind it was hold-repaired for inputs that
+       change 50 ps after it, so a path between two units was covered by
+       neither side. The assembled run on synthesized netlists gave BC hold
+       of -30.7 ps into the record RAM of an iteration stage from the stage
+       before it.
+     - high
+     - Inputs keep a minimum of 50 ps and outputs get 0 ps, so the hold
+       check at an output, which includes the 50 ps uncertainty, guarantees
+       what the inputs assume. A first try with 0 ps at both ends left the
+       router short of hold buffers at the flow's limit (721 inserted,
+       -36.4 ps left) and was dropped.
+     - ``make pnr``; ``make top_sta`` (hold between units at WC and BC)
+   * - CL-9
+     - ``prdata_o``, ``pready_o`` and ``pslverr_o`` were formed in the access
+       cycle, ``pslverr_o`` from the sequencer's job take through the
+       register unit's logic. On the synthesized unit netlists that path had
+       -417.8 ps of setup slack at WC.
+     - high
+     - The APB response leaves from flops, so every transfer has one wait
+       state, and the job ports between the register unit and the sequencer
+       are registered on both sides (Sungrebe-OF Interface Datasheet,
+       sections 1.1 and 4).
+     - ``make test``: ``apb_one_wait_state_map``,
+       ``apb_reset_ends_transfer``, ``apb_bfm_wait_states``,
+       ``push_sweep_across_start``, ``abort_sweep_across_completion``,
+       ``failure_latch_sweep_r_slverr``; ``make top_sta``
+   * - CL-10
+     - Unit inputs still went into logic in the cycle they arrived: the pass
+       control, beat valid and beat data of an iteration stage reached 128,
+       10 and 192 line RAM pins, the DMA stop input passed 16 gate levels to
+       18 macro pins and 11 outputs, and the warp fill port, the later-pass
+       head and the DMA commands and readies passed five to fifteen levels.
+     - medium
+     - Every port toward another unit is registered on both sides
+       (Sungrebe-OF Microarchitecture, section 7.5). A stage adds two cycles
+       to the chain, and the DMA adds one to its stop and command paths and
+       takes two from its error report, so the failure order of the
+       datasheet holds.
+     - ``syn/port_audit.sh``; ``make formal``: ``order_prove``,
+       ``window_prove`` on the registered stage; ``make test``: abort and
+       bus error tests, ``cycles_64x64_three_levels``
+   * - CL-11
+     - With the warp unit's pass control registered, a fill request held in
+       its request buffer during a stop stayed valid in the cycle after the
+       flush, when the DMA has left its stop, and the DMA took it into the
+       next pass. A copy with the buffer cleared by the registered flush
+       fails ``abort_l0`` on the DMA checker's fill response rule.
+     - medium
+     - The fill request buffer is cleared by the flush input itself, a cycle
+       ahead of the rest of the unit.
+     - ``make test``: ``abort_l0``
+   * - CL-12
+     - A read slot was counted free only a cycle after its last beat had left
+       the R register, so three cycles passed from the last R beat of a
+       channel burst to the AR handshake of the next burst on its slot, a
+       cost the microarchitecture did not state.
+     - low
+     - The slot is free in the cycle its last beat is in the R register, so
+       the turn-around is two cycles (the R and AR registers of the chip
+       ports), stated in the microarchitecture and the bound. The burst
+       address FIFO of each channel is nine deep, so a grant in the cycle of
+       another burst's last beat keeps its address.
+     - ``make test``: ``slot_turn`` and the assertion ``a_inflight_room``,
+       ``cycles_64x64_three_levels``
