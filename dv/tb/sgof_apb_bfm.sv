@@ -26,10 +26,14 @@ module sgof_apb_bfm (
   localparam int ExpectError = 1;
   localparam int ExpectAny   = 2;
 
-  int unsigned idle_cycles = 0;
-  bit          last_error = 1'b0;
-  logic [31:0] last_rdata = '0;
-  int unsigned transfers = 0;
+  int unsigned idle_cycles  = 0;
+  int unsigned max_waits    = 16;
+  bit          allow_abort  = 1'b0;
+  bit          last_error   = 1'b0;
+  logic [31:0] last_rdata   = '0;
+  int unsigned last_waits   = 0;
+  bit          last_aborted = 1'b0;
+  int unsigned transfers    = 0;
 
   initial begin
     psel_o    = 1'b0;
@@ -61,14 +65,33 @@ module sgof_apb_bfm (
     pwdata_o  = write ? data : 32'h0;
     pstrb_o   = write ? strb : 4'h0;
     pprot_o   = 3'b000;
+    last_waits   = 0;
+    last_aborted = 1'b0;
+    rdata        = 'x;
+    #1;
+    if (!rst_ni) begin
+      abandon();
+      return;
+    end
 
+    // Access phase until PREADY, given up when reset comes first
     @(negedge clk_i);
     penable_o = 1'b1;
-    #1;
-
-    if (pready_i !== 1'b1) begin
-      $fatal(1, "apb: PREADY low in the access phase at 0x%03h (wait states are not allowed)", addr);
+    forever begin
+      #1;
+      if (!rst_ni) begin
+        abandon();
+        return;
+      end
+      if (pready_i === 1'b1) break;
+      if (pready_i !== 1'b0) $fatal(1, "apb: PREADY unknown at 0x%03h", addr);
+      last_waits++;
+      if (last_waits > max_waits) begin
+        $fatal(1, "apb: PREADY low for %0d cycles of the access phase at 0x%03h", last_waits, addr);
+      end
+      @(negedge clk_i);
     end
+
     if (pslverr_i !== 1'b0 && pslverr_i !== 1'b1) begin
       $fatal(1, "apb: PSLVERR unknown at 0x%03h", addr);
     end
@@ -88,6 +111,18 @@ module sgof_apb_bfm (
     penable_o <= 1'b0;
     pwrite_o  <= 1'b0;
     repeat (idle_cycles) @(posedge clk_i);
+  endtask
+
+  // Reset ends the transfer without a response
+  task automatic abandon();
+    if (!allow_abort) $fatal(1, "apb: reset came before PREADY at 0x%03h", paddr_o);
+    last_aborted = 1'b1;
+    last_error   = 1'b0;
+    last_rdata   = 'x;
+    @(posedge clk_i);
+    psel_o    <= 1'b0;
+    penable_o <= 1'b0;
+    pwrite_o  <= 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb,

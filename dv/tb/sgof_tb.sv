@@ -2181,16 +2181,19 @@ module sgof_tb;
   // Tests: single-cycle races, placed by cycle after reset
   // ===========================================================================
 
-  // Cycle numbers of the APB access phases and of the irq_o rise, as seen
-  // at the clock edge that ends the cycle
+  // Cycle numbers of the APB writes and of the irq_o rise, as seen at the
+  // clock edge that ends the cycle. A write is placed by the first cycle of
+  // its access phase, the cycle it acts in.
   longint unsigned ctrl_access_cycle = 0;
   longint unsigned irq_write_cycle   = 0;
   longint unsigned irq_rise_cycle    = 0;
   bit              irq_rise_armed    = 1'b0;
+  bit              access_waiting    = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && psel && penable && pwrite && paddr == RegCtrl) ctrl_access_cycle = u_mem.cycle;
-    if (rst_n && psel && penable && pwrite && paddr == RegIrqStatus) irq_write_cycle = u_mem.cycle;
+    if (rst_n && psel && penable && !access_waiting && pwrite && paddr == RegCtrl) ctrl_access_cycle = u_mem.cycle;
+    if (rst_n && psel && penable && !access_waiting && pwrite && paddr == RegIrqStatus) irq_write_cycle = u_mem.cycle;
+    access_waiting = psel && penable && !pready;
     if (irq_rise_armed && irq === 1'b1) begin
       irq_rise_cycle = u_mem.cycle;
       irq_rise_armed = 1'b0;
