@@ -2511,6 +2511,597 @@ module sgof_tb;
   endtask
 
   // ===========================================================================
+  // APB response timing
+  // ===========================================================================
+
+  // Wait states that every transfer must have, -1 for any number. The
+  // monitor ends the run at the first transfer that breaks the rule.
+  int              apb_wait_states = -1;
+  bit              apb_in_access   = 1'b0;
+  int unsigned     apb_waits       = 0;
+  longint unsigned apb_setup_cycle = 0;
+  longint unsigned apb_first_cycle = 0;
+  int unsigned     apb_done_count  = 0;
+  logic [31:0]     apb_done_rdata  = '0;
+  bit              apb_done_error  = 1'b0;
+  longint unsigned reset_end_cycle = 0;
+  logic            irq_seen        = 1'b0;
+  longint unsigned irq_edge_cycle  = 0;
+
+  initial begin
+    if (!$value$plusargs("apb_wait_states=%d", apb_wait_states)) apb_wait_states = -1;
+  end
+
+  always @(posedge clk) begin
+    if (irq !== irq_seen) irq_edge_cycle = u_mem.cycle;
+    irq_seen = irq;
+
+    if (!rst_n) begin
+      apb_in_access   = 1'b0;
+      reset_end_cycle = u_mem.cycle + 1;
+    end else if (psel && !penable) begin
+      apb_setup_cycle = u_mem.cycle;
+      apb_in_access   = 1'b0;
+    end else if (psel && penable) begin
+      if (!apb_in_access) begin
+        apb_first_cycle = u_mem.cycle;
+        apb_waits       = 0;
+        apb_in_access   = 1'b1;
+      end
+      if (pready === 1'b1) begin
+        apb_done_rdata = prdata;
+        apb_done_error = pslverr;
+        apb_done_count++;
+        apb_in_access = 1'b0;
+        if (apb_wait_states >= 0 && apb_waits != apb_wait_states) begin
+          $fatal(1, "apb: the transfer at 0x%03h that started its access phase in cycle %0d had %0d wait states, expected %0d",
+                 paddr, apb_first_cycle, apb_waits, apb_wait_states);
+        end
+      end else begin
+        apb_waits++;
+        if (apb_wait_states >= 0 && apb_waits > apb_wait_states) begin
+          $fatal(1, "apb: PREADY low in access cycle %0d of the transfer at 0x%03h (cycle %0d), expected %0d wait states",
+                 apb_waits, paddr, u_mem.cycle, apb_wait_states);
+        end
+      end
+    end
+  end
+
+  int access_errors;
+
+  task automatic access_fail(string message);
+    access_errors++;
+    $display("access: %s", message);
+  endtask
+
+  // One transfer, with the BFM's result held against the bus in the PREADY cycle
+  task automatic access_transfer(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
+                                 int expect_err, output logic [31:0] read_data);
+    int unsigned count;
+    count = apb_done_count;
+    read_data = 'x;
+    if (write) u_apb.apb_write(addr, data, strb, ExpectAny);
+    else u_apb.apb_read(addr, read_data, ExpectAny);
+    #1;
+    if (apb_done_count != count + 1) $fatal(1, "access: %0d transfers seen on the bus for one at 0x%03h",
+                                            apb_done_count - count, addr);
+    if (u_apb.last_error !== apb_done_error || (!write && u_apb.last_rdata !== apb_done_rdata)) begin
+      $fatal(1, "access: the BFM took PRDATA 0x%08h PSLVERR %0b at 0x%03h, the PREADY cycle held 0x%08h %0b",
+             u_apb.last_rdata, u_apb.last_error, addr, apb_done_rdata, apb_done_error);
+    end
+    if (u_apb.last_waits != apb_waits) begin
+      $fatal(1, "access: the BFM counted %0d wait states at 0x%03h, the bus had %0d", u_apb.last_waits, addr,
+             apb_waits);
+    end
+    if (expect_err != ExpectAny && u_apb.last_error != expect_err) begin
+      access_fail($sformatf("%s at 0x%03h gave PSLVERR %0b, expected %0d", write ? "write" : "read", addr,
+                            u_apb.last_error, expect_err));
+    end
+  endtask
+
+  task automatic access_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, int expect_err);
+    logic [31:0] unused;
+    access_transfer(1'b1, addr, data, strb, expect_err, unused);
+  endtask
+
+  task automatic access_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, int expect_err,
+                               string what);
+    logic [31:0] data;
+    access_transfer(1'b0, addr, 32'h0, 4'h0, expect_err, data);
+    if ((data & mask) !== (value & mask)) begin
+      access_fail($sformatf("%s at 0x%03h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, data,
+                            value, mask));
+    end
+  endtask
+
+  function automatic logic [31:0] lane_merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) merged[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    return merged;
+  endfunction
+
+  function automatic bit mapped(logic [11:0] addr);
+    if (addr <= RegIrqEnable) return 1'b1;
+    if (addr >= RegCplInfo && addr <= RegCplPop) return 1'b1;
+    return addr >= RegStaging && addr < RegStaging + 12'(4 * NumStaging);
+  endfunction
+
+  // Every register at its reset value, the first read in the cycle after reset
+  task automatic access_reset_values(string what);
+    logic [31:0] config_value;
+    config_value = {5'h0, 11'(MAX_WIDTH), 8'h0, 4'(PYR_LEVELS), 4'(NUM_STAGES)};
+    access_expect(RegId, IdValue, 32'hffff_ffff, ExpectOkay, what);
+    if (apb_setup_cycle != reset_end_cycle) begin
+      access_fail($sformatf("%s: the first read started in cycle %0d, reset ended in cycle %0d", what,
+                            apb_setup_cycle, reset_end_cycle));
+    end
+    access_expect(RegConfig, config_value, 32'h07ff_00ff, ExpectOkay, what);
+    access_expect(RegCtrl, 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    access_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, what);
+    access_expect(RegSticky, 32'h0, 32'h3, ExpectOkay, what);
+    access_expect(RegIrqStatus, 32'h0, 32'h7, ExpectOkay, what);
+    access_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    access_expect(RegCplInfo, 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    access_expect(RegCplAddr, 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    access_expect(RegCplCycles, 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    for (int i = 0; i < NumStaging; i++) begin
+      access_expect(RegStaging + 12'(4 * i), 32'h0, 32'hffff_ffff, ExpectOkay, what);
+    end
+    if (irq !== 1'b0) access_fail($sformatf("%s: irq_o is %0b", what, irq));
+  endtask
+
+  // Staging registers through every PSTRB pattern, each write read back at once
+  task automatic access_staging(output logic [31:0] held[NumStaging]);
+    logic [11:0] addr;
+    logic [31:0] data;
+    for (int i = 0; i < NumStaging; i++) begin
+      addr    = RegStaging + 12'(4 * i);
+      held[i] = {8'(8'h11 * (i + 1)), 8'(8'h20 + i), 8'(8'h40 + i), 8'(8'h60 + i)} & staging_mask(i);
+      access_write(addr, held[i], 4'hf, ExpectOkay);
+      access_expect(addr, held[i], 32'hffff_ffff, ExpectOkay, "staging");
+      for (int strb = 0; strb < 16; strb++) begin
+        data    = 32'ha5c3_5a3c ^ {4{8'(strb * 17 + i)}};
+        held[i] = lane_merge(held[i], data, 4'(strb)) & staging_mask(i);
+        access_write(addr, data, 4'(strb), ExpectOkay);
+        access_expect(addr, held[i], 32'hffff_ffff, ExpectOkay, $sformatf("staging after PSTRB 0x%0h", strb));
+      end
+    end
+  endtask
+
+  task automatic access_irq_enable();
+    access_write(RegIrqEnable, 32'hffff_ffff, 4'h1, ExpectOkay);
+    access_expect(RegIrqEnable, 32'h7, 32'h7, ExpectOkay, "IRQ_ENABLE");
+    access_write(RegIrqEnable, 32'h0, 4'he, ExpectOkay);
+    access_expect(RegIrqEnable, 32'h7, 32'h7, ExpectOkay, "IRQ_ENABLE after a write without lane 0");
+    access_write(RegIrqEnable, 32'h5, 4'hf, ExpectOkay);
+    access_expect(RegIrqEnable, 32'h5, 32'h7, ExpectOkay, "IRQ_ENABLE");
+    access_write(RegIrqEnable, 32'h0, 4'h1, ExpectOkay);
+    access_expect(RegIrqEnable, 32'h0, 32'h7, ExpectOkay, "IRQ_ENABLE");
+  endtask
+
+  // Read-only registers ignore writes without an error
+  task automatic access_read_only();
+    logic [11:0] fixed[$] = '{RegId, RegConfig, RegStatus, RegCplInfo, RegCplAddr, RegCplCycles};
+    logic [31:0] original[$];
+    logic [31:0] data;
+    foreach (fixed[i]) begin
+      access_transfer(1'b0, fixed[i], 32'h0, 4'h0, ExpectOkay, data);
+      original.push_back(data);
+      access_write(fixed[i], 32'hffff_ffff, 4'hf, ExpectOkay);
+      access_expect(fixed[i], original[i], 32'hffff_ffff, ExpectOkay, "read-only register after a write");
+    end
+    access_write(RegSticky, 32'hffff_ffff, 4'hf, ExpectOkay);
+    access_write(RegIrqStatus, 32'hffff_ffff, 4'hf, ExpectOkay);
+    access_expect(RegSticky, 32'h0, 32'h3, ExpectOkay, "STICKY after a W1C with nothing set");
+    access_expect(RegIrqStatus, 32'h0, 32'h7, ExpectOkay, "IRQ_STATUS after a W1C with nothing set");
+    access_expect(RegCtrl, 32'h0, 32'hffff_ffff, ExpectOkay, "CTRL");
+    access_transfer(1'b0, RegCplPop, 32'h0, 4'h0, ExpectOkay, data);
+  endtask
+
+  // Every word outside the map, then the mapped state left as it was
+  task automatic access_unmapped(logic [31:0] held[NumStaging]);
+    logic [11:0] addr;
+    for (int word = 0; word < 1024; word++) begin
+      addr = 12'(4 * word);
+      if (mapped(addr)) continue;
+      access_expect(addr, 32'h0, 32'hffff_ffff, ExpectError, "unmapped offset");
+      access_write(addr, 32'hffff_ffff, 4'hf, ExpectError);
+    end
+    access_expect(RegId | 12'h3, IdValue, 32'hffff_ffff, ExpectOkay, "ID with address bits 1:0 set");
+    access_expect(12'h01e, 32'h0, 32'hffff_ffff, ExpectError, "unmapped offset with address bits 1:0 set");
+    for (int i = 0; i < NumStaging; i++) begin
+      access_expect(RegStaging + 12'(4 * i), held[i], 32'hffff_ffff, ExpectOkay, "staging after unmapped writes");
+    end
+    access_write(RegStaging + 12'(4 * DTag) + 12'h2, 32'h0000_5a5a, 4'hf, ExpectOkay);
+    access_expect(RegStaging + 12'(4 * DTag), 32'h0000_5a5a, 32'hffff_ffff, ExpectOkay,
+                  "TAG written with address bits 1:0 set");
+    access_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, "STATUS after unmapped writes");
+    access_expect(RegSticky, 32'h0, 32'h3, ExpectOkay, "STICKY after unmapped writes");
+    access_expect(RegIrqStatus, 32'h0, 32'h7, ExpectOkay, "IRQ_STATUS after unmapped writes");
+    access_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, ExpectOkay, "IRQ_ENABLE after unmapped writes");
+  endtask
+
+  // Cycles from the first access cycle of an IRQ_ENABLE write to the edge of irq_o
+  task automatic access_irq_lag(logic [31:0] enable, string what);
+    longint unsigned first;
+    access_write(RegIrqEnable, enable, 4'hf, ExpectOkay);
+    first = apb_first_cycle;
+    clocks(4);
+    if (irq_edge_cycle - first != IrqLag) begin
+      access_fail($sformatf("%s: irq_o changed %0d cycles after the first access cycle of the IRQ_ENABLE write, expected %0d",
+                            what, longint'(irq_edge_cycle) - longint'(first), IrqLag));
+    end
+  endtask
+
+  // Refused push and W1C lanes with an invalid job from zero staging
+  task automatic access_flags();
+    logic [31:0] data;
+    for (int i = 0; i < NumStaging; i++) access_write(RegStaging + 12'(4 * i), 32'h0, 4'hf, ExpectOkay);
+    access_write(RegCtrl, CtrlPush, 4'hf, ExpectOkay);
+    repeat (200) begin
+      access_transfer(1'b0, RegCplInfo, 32'h0, 4'h0, ExpectOkay, data);
+      if (data[31]) break;
+    end
+    access_expect(RegCplInfo, {1'b1, 12'h0, 3'(ResInvalid), 16'h0}, 32'hffff_ffff, ExpectOkay,
+                  "record of the zero descriptor");
+    access_expect(RegStatus, 32'h22, 32'hff, ExpectOkay, "STATUS after the invalid job");
+    access_expect(RegIrqStatus, 32'h2, 32'h7, ExpectOkay, "IRQ_STATUS after the invalid job");
+    access_write(RegCtrl, CtrlPush, 4'hf, ExpectError);
+    access_expect(RegSticky, 32'h2, 32'h3, ExpectOkay, "STICKY after a push in the hold");
+    access_expect(RegStatus, 32'h22, 32'hff, ExpectOkay, "STATUS after a push in the hold");
+
+    access_write(RegSticky, 32'hffff_ffff, 4'he, ExpectOkay);
+    access_expect(RegSticky, 32'h2, 32'h3, ExpectOkay, "STICKY after a W1C without lane 0");
+    access_write(RegIrqStatus, 32'hffff_ffff, 4'he, ExpectOkay);
+    access_expect(RegIrqStatus, 32'h2, 32'h7, ExpectOkay, "IRQ_STATUS after a W1C without lane 0");
+
+    if (irq !== 1'b0) access_fail("irq_o high with IRQ_ENABLE clear");
+    access_irq_lag(32'h2, "enable");
+    if (irq !== 1'b1) access_fail("irq_o low with ERROR set and enabled");
+    access_irq_lag(32'h0, "disable");
+
+    access_write(RegSticky, 32'h1, 4'h1, ExpectOkay);
+    access_expect(RegSticky, 32'h2, 32'h3, ExpectOkay, "STICKY after a W1C of the other flag");
+    access_write(RegSticky, 32'h2, 4'h1, ExpectOkay);
+    access_expect(RegSticky, 32'h0, 32'h3, ExpectOkay, "STICKY after its W1C");
+    access_write(RegIrqStatus, 32'h2, 4'h1, ExpectOkay);
+    access_expect(RegIrqStatus, 32'h0, 32'h7, ExpectOkay, "IRQ_STATUS after its W1C");
+    access_write(RegCplPop, 32'h0, 4'hf, ExpectOkay);
+    access_expect(RegCplInfo, 32'h0, 32'hffff_ffff, ExpectOkay, "CPL_INFO after the pop");
+    access_write(RegCtrl, CtrlClear, 4'hf, ExpectOkay);
+    access_expect(RegCtrl, 32'h0, 32'hffff_ffff, ExpectOkay, "CTRL after a clear");
+    access_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, "STATUS after the clear");
+  endtask
+
+  // Every register, back to back and with idle cycles between transfers
+  task automatic test_apb_access();
+    int unsigned idles[3] = '{0, 1, 3};
+    logic [31:0] held[NumStaging];
+    if (apb_wait_states < 0) $fatal(1, "access: +apb_wait_states is needed by this test");
+    access_errors = 0;
+    foreach (idles[k]) begin
+      reset_dut(4);
+      u_apb.idle_cycles = idles[k];
+      access_reset_values($sformatf("reset values, %0d idle cycles", idles[k]));
+      access_staging(held);
+      access_irq_enable();
+      access_read_only();
+      access_unmapped(held);
+      access_flags();
+      $display("access: %0d idle cycles between transfers, %0d transfers so far, %0d failed checks", idles[k],
+               apb_done_count, access_errors);
+    end
+    u_apb.idle_cycles = 0;
+    if (u_mem.handshakes != 0) $fatal(1, "access: bus traffic without a valid job");
+    if (access_errors != 0) $fatal(1, "access: %0d checks failed", access_errors);
+  endtask
+
+  // ===========================================================================
+  // Transfers ended by reset
+  // ===========================================================================
+
+  // A reset pulse of one cycle in the setup, first or second access cycle of
+  // a write. The transfer must leave no trace, and the first read after the
+  // pulse starts in the cycle after it.
+  task automatic test_apb_reset();
+    string       phases[3]  = '{"setup", "first access", "second access"};
+    logic [11:0] targets[3] = '{RegStaging + 12'(4 * DSize), RegIrqEnable, RegCtrl};
+    logic [31:0] values[3]  = '{32'h00ff_00ff, 32'h7, CtrlPush};
+    string       what;
+    load_case();
+    if (apb_wait_states < 0) $fatal(1, "reset: +apb_wait_states is needed by this test");
+    access_errors = 0;
+    set_windows(desc, 1'b0);
+    u_apb.allow_abort = 1'b1;
+    foreach (phases[p]) begin
+      foreach (targets[t]) begin
+        what = $sformatf("write of 0x%08h to 0x%03h, reset in the %s cycle", values[t], targets[t], phases[p]);
+        reset_dut(4);
+        write_desc(desc);
+        stats_mark();
+        fork
+          u_apb.apb_write(targets[t], values[t], 4'hf, ExpectAny);
+          begin
+            clocks(p);
+            rst_n <= 1'b0;
+            clocks(1);
+            rst_n <= 1'b1;
+          end
+        join
+        if (!u_apb.last_aborted) access_fail($sformatf("%s: the transfer completed", what));
+        access_reset_values(what);
+        clocks(200);
+        if (u_mem.valid_cycles != stat_valid_cycles) access_fail($sformatf("%s: bus traffic after reset", what));
+        access_expect(RegStatus, 32'h0, 32'hff, ExpectOkay, what);
+      end
+    end
+    u_apb.allow_abort = 1'b0;
+    if (access_errors != 0) $fatal(1, "reset: %0d checks failed", access_errors);
+    run_job("job after the transfers ended by reset");
+  endtask
+
+  // ===========================================================================
+  // Tests: requests that meet, swept over cycles of identical runs
+  // ===========================================================================
+
+  // irq_o is registered from IRQ_STATUS, which is written at the end of the
+  // completion cycle, so irq_o is first high two cycles after that cycle
+  localparam int unsigned IrqLag     = 2;
+  localparam int          SweepReach = 2;
+
+  // Start cycle of a job from its irq_o rise and CPL_CYCLES, which counts the
+  // start and completion cycles
+  function automatic longint unsigned start_from_ports(longint unsigned rise, logic [31:0] cycles);
+    return rise - IrqLag - longint'(cycles) + 1;
+  endfunction
+
+  // Push with four queued, swept across the start of the second job
+  task automatic test_push_start_sweep();
+    longint unsigned rise[2];
+    logic [31:0]     cycles[2];
+    longint unsigned reference;
+    longint unsigned start;
+    bit              accepted;
+    bit              hit[int];
+    string           verdict;
+    load_case();
+    push_race_run(0, 1'b0, rise, cycles, accepted);
+    reference = start_from_ports(rise[1], cycles[1]);
+    $display("push sweep: second job starts %0d cycles after the first push (irq_o at %0d, CPL_CYCLES %0d)",
+             reference, rise[1], cycles[1]);
+
+    for (int delta = -SweepReach; delta <= SweepReach; delta++) begin
+      push_race_run(reference + longint'(delta), 1'b1, rise, cycles, accepted);
+      start = start_from_ports(rise[1], cycles[1]);
+      if (start != reference) begin
+        $fatal(1, "push sweep: the second job started %0d cycles after the first push, %0d in the reference run",
+               start, reference);
+      end
+      verdict = accepted ? "accepted" : "refused";
+      $display("push sweep: push %0d cycles from the start %s", delta, verdict);
+      if (accepted != (delta >= 0)) begin
+        $fatal(1, "push sweep: a push %0d cycles from the start of a job with four queued was %s, expected the opposite",
+               delta, verdict);
+      end
+      hit[delta] = 1'b1;
+    end
+    for (int delta = -1; delta <= 1; delta++) begin
+      if (!hit.exists(delta)) $fatal(1, "push sweep: no push %0d cycles from the start", delta);
+    end
+    compare_expected("push sweep");
+  endtask
+
+  // One job from reset with an abort placed at offset from its push
+  task automatic completion_abort_run(longint unsigned offset, bit act, output int result,
+                                      output logic [31:0] cycles, output longint unsigned completion);
+    longint unsigned push_access;
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    race_start(desc[DTag][15:0], push_access);
+    u_mem.quiet_from_ext = 0;
+    if (act) begin
+      write_at(RegCtrl, CtrlAbort, push_access + offset, ExpectOkay, "abort sweep");
+      u_mem.quiet_from_ext = ctrl_access_cycle + u_mem.quiet_slack;
+    end
+    wait_record();
+    expect_idle_bus("abort sweep");
+    pop_record();
+    result     = int'(cpl_info[18:16]);
+    cycles     = cpl_cycles;
+    completion = 0;
+    if (cpl_info[15:0] !== desc[DTag][15:0] || cpl_addr !== 32'h0 || (result != ResDone && result != ResAborted)) begin
+      $fatal(1, "abort sweep: record tag 0x%04h result %0d address 0x%08h", cpl_info[15:0], result, cpl_addr);
+    end
+    read_status(busy, hold, queued, records);
+    if (busy || queued != 0 || records != 0 || hold != (result == ResAborted)) begin
+      $fatal(1, "abort sweep: STATUS busy %0b hold %0b queued %0d records %0d after a job that ended %0d", busy,
+             hold, queued, records, result);
+    end
+    reg_expect(RegIrqStatus, result == ResAborted ? 32'h4 : 32'h1, 32'h7, "abort sweep");
+    reg_expect(RegSticky, 32'h0, 32'h3, "abort sweep");
+    if (result == ResDone) begin
+      wait_irq_rise();
+      completion = irq_rise_cycle - IrqLag - push_access;
+    end
+    reg_write(RegIrqStatus, 32'h7);
+    if (hold) reg_write(RegCtrl, CtrlClear);
+    u_mem.quiet_from_ext = 0;
+  endtask
+
+  // Abort swept across the completion cycle
+  task automatic test_abort_sweep();
+    int              result;
+    logic [31:0]     cycles;
+    logic [31:0]     reference_cycles;
+    longint unsigned completion;
+    longint unsigned reference;
+    bit              hit[int];
+    load_case();
+    completion_abort_run(0, 1'b0, result, reference_cycles, reference);
+    if (result != ResDone) $fatal(1, "abort sweep: the reference run ended %0d", result);
+    $display("abort sweep: completion %0d cycles after the push, start %0d cycles after it", reference,
+             reference - reference_cycles + 1);
+
+    for (int delta = -SweepReach; delta <= SweepReach; delta++) begin
+      completion_abort_run(reference + longint'(delta), 1'b1, result, cycles, completion);
+      $display("abort sweep: abort %0d cycles from the completion cycle, result %0d, CPL_CYCLES %0d", delta, result,
+               cycles);
+      if (result == ResDone && (completion != reference || cycles != reference_cycles)) begin
+        $fatal(1, "abort sweep: the job completed %0d cycles after the push with CPL_CYCLES %0d, the reference %0d and %0d",
+               completion, cycles, reference, reference_cycles);
+      end
+      if ((result == ResAborted) != (delta < 0)) begin
+        $fatal(1, "abort sweep: an abort %0d cycles from the completion cycle gave result %0d, expected %0d", delta,
+               result, delta < 0 ? ResAborted : ResDone);
+      end
+      hit[delta] = 1'b1;
+    end
+    for (int delta = -1; delta <= 1; delta++) begin
+      if (!hit.exists(delta)) $fatal(1, "abort sweep: no abort %0d cycles from the completion cycle", delta);
+    end
+  endtask
+
+  localparam int ActNone  = 0;
+  localparam int ActPush  = 1;
+  localparam int ActAbort = 2;
+
+  // A job from reset that gets SLVERR on an I1 read half way down level 0,
+  // with a push or an abort placed at offset from its push. The error
+  // response comes back error_at cycles after the push.
+  task automatic failure_run(int action, longint unsigned offset, output bit refused, output int result,
+                             output longint unsigned error_at);
+    longint unsigned start;
+    longint unsigned stride;
+    int unsigned     rows;
+    int unsigned     row_bytes;
+    longint unsigned called;
+    longint unsigned push_access;
+    logic            busy;
+    logic            hold;
+    int              queued;
+    int              records;
+    reset_dut(4);
+    clocks(2);
+    i1_region(desc, 0, start, stride, rows, row_bytes);
+    u_mem.inj_r_resp     = 2'b10;
+    u_mem.inj_r_lo       = 33'(start);
+    u_mem.inj_r_hi       = 33'(start + stride * rows);
+    u_mem.inj_r_nth      = (rows / 2) * bursts_per_row(row_bytes) + 1;
+    u_mem.inj_r_ids      = 'b001;
+    u_mem.inj_r_on       = 1'b1;
+    u_mem.quiet_from_ext = 0;
+    u_mem.inj_r_arm++;
+    clocks(2);
+
+    set_windows(desc, 1'b0);
+    write_desc(desc);
+    called = u_mem.cycle;
+    push();
+    push_access = ctrl_access_cycle;
+    access_lag  = push_access - called;
+    refused     = 1'b0;
+    if (action == ActPush) begin
+      reg_write(RegStaging + 12'(4 * DTag), (desc[DTag] & 32'hffff_0000) | 32'h1ff);
+      write_at(RegCtrl, CtrlPush, push_access + offset, ExpectAny, "failure sweep");
+      refused = u_apb.last_error;
+    end else if (action == ActAbort) begin
+      write_at(RegCtrl, CtrlAbort, push_access + offset, ExpectOkay, "failure sweep");
+      u_mem.quiet_from_ext = ctrl_access_cycle + u_mem.quiet_slack;
+    end
+
+    wait_record();
+    if (!u_mem.inj_r_fired || u_mem.inj_r_cycle == 0) $fatal(1, "failure sweep: the error response never came");
+    error_at = u_mem.inj_r_cycle - push_access;
+    expect_idle_bus("failure sweep");
+    pop_record();
+    result = int'(cpl_info[18:16]);
+    if (cpl_info[15:0] !== desc[DTag][15:0] || (result != ResBusError && result != ResAborted) ||
+        cpl_addr !== (result == ResBusError ? u_mem.inj_r_addr[31:0] : 32'h0)) begin
+      $fatal(1, "failure sweep: record tag 0x%04h result %0d address 0x%08h, the error was at 0x%08h",
+             cpl_info[15:0], result, cpl_addr, u_mem.inj_r_addr[31:0]);
+    end
+    read_status(busy, hold, queued, records);
+    if (busy || !hold || queued != 0 || records != 0) begin
+      $fatal(1, "failure sweep: STATUS busy %0b hold %0b queued %0d records %0d after the failed job", busy, hold,
+             queued, records);
+    end
+    reg_expect(RegIrqStatus, result == ResAborted ? 32'h4 : 32'h2, 32'h7, "failure sweep");
+    reg_expect(RegSticky, refused ? 32'h2 : 32'h0, 32'h3, "failure sweep");
+
+    // an accepted push went with the queue, so nothing runs after the clear
+    reg_write(RegSticky, 32'h3);
+    reg_write(RegIrqStatus, 32'h7);
+    reg_write(RegCtrl, CtrlClear);
+    stats_mark();
+    clocks(300);
+    expect_status(1'b0, 1'b0, 0, 0, "failure sweep after the clear");
+    if (u_mem.handshakes != stat_handshakes) $fatal(1, "failure sweep: a job ran after the clear");
+    u_mem.inj_r_on       = 1'b0;
+    u_mem.quiet_from_ext = 0;
+  endtask
+
+  // Push and abort swept across the cycle a bus error is latched. No port
+  // shows that cycle, so it is taken from both sweeps, which must agree:
+  // the first refused push and the last abort that ends ABORTED.
+  localparam int FailureFirst = -2;
+  localparam int FailureLast  = 8;
+
+  task automatic test_failure_latch_sweep();
+    bit              refused;
+    int              result;
+    longint unsigned error_at;
+    longint unsigned reference;
+    int              first_refused;
+    int              last_aborted;
+    bit              refusals[int];
+    int              results[int];
+    string           verdict;
+    load_case();
+    failure_run(ActNone, 0, refused, result, reference);
+    if (result != ResBusError) $fatal(1, "failure sweep: the reference run ended %0d", result);
+    $display("failure sweep: the error response comes %0d cycles after the push", reference);
+
+    for (int delta = FailureFirst; delta <= FailureLast; delta++) begin
+      failure_run(ActPush, reference + longint'(delta), refused, result, error_at);
+      if (error_at != reference) $fatal(1, "failure sweep: the error came at push + %0d, not %0d", error_at, reference);
+      refusals[delta] = refused;
+      failure_run(ActAbort, reference + longint'(delta), refused, result, error_at);
+      if (error_at != reference) $fatal(1, "failure sweep: the error came at push + %0d, not %0d", error_at, reference);
+      results[delta] = result;
+      verdict        = refusals[delta] ? "refused" : "accepted";
+      $display("failure sweep: %0d cycles from the error response a push is %s and an abort ends %0d", delta, verdict,
+               results[delta]);
+    end
+
+    first_refused = FailureLast + 1;
+    last_aborted  = FailureFirst - 1;
+    for (int delta = FailureLast; delta >= FailureFirst; delta--) if (refusals[delta]) first_refused = delta;
+    for (int delta = FailureFirst; delta <= FailureLast; delta++) if (results[delta] == ResAborted) last_aborted = delta;
+    for (int delta = FailureFirst; delta <= FailureLast; delta++) begin
+      if (refusals[delta] != (delta >= first_refused)) begin
+        $fatal(1, "failure sweep: a push %0d cycles from the error response was accepted, one at %0d was refused",
+               delta, first_refused);
+      end
+      if ((results[delta] == ResAborted) != (delta <= last_aborted)) begin
+        $fatal(1, "failure sweep: an abort %0d cycles from the error response ended %0d, one at %0d ended ABORTED",
+               delta, results[delta], last_aborted);
+      end
+    end
+    if (first_refused - 1 < FailureFirst || first_refused + 1 > FailureLast) begin
+      $fatal(1, "failure sweep: the first refused push, %0d cycles from the error response, leaves the window",
+             first_refused);
+    end
+    if (first_refused != last_aborted) begin
+      $fatal(1, "failure sweep: pushes are refused from %0d cycles after the error response, but aborts end ABORTED up to %0d",
+             first_refused, last_aborted);
+    end
+    if (first_refused < 0) $fatal(1, "failure sweep: pushes are refused before the error response");
+    $display("failure sweep: the failure is latched %0d cycles after the error response at the port", first_refused);
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -2539,6 +3130,10 @@ module sgof_tb;
       "reset_in_pass":       test_runs = 2;
       "push_at_start":       test_runs = 24;
       "irq_set_clear":       test_runs = 4;
+      "apb_reset":           test_runs = 2;
+      "push_start_sweep":    test_runs = 36;
+      "abort_sweep":         test_runs = 6;
+      "failure_latch_sweep": test_runs = 23;
       default:               test_runs = 1;
     endcase
 
@@ -2559,6 +3154,11 @@ module sgof_tb;
       "reset_mid_traffic":   test_reset_mid_traffic();
       "reset_in_pass":       test_reset_in_pass();
       "register_map":        test_register_map();
+      "apb_access":          test_apb_access();
+      "apb_reset":           test_apb_reset();
+      "push_start_sweep":    test_push_start_sweep();
+      "abort_sweep":         test_abort_sweep();
+      "failure_latch_sweep": test_failure_latch_sweep();
       default:               $fatal(1, "tb: unknown test '%s'", test_name);
     endcase
     if ($test$plusargs("flow_dump=") && !flow_dumped) $fatal(1, "tb: +flow_dump given but no flow was written");
