@@ -722,6 +722,12 @@ passing simulation, and the test fails if the script fails or is missing.
      - pushes one cycle before, in and after the start cycle, placed by
        cycle after a reset; only the earlier one is refused
      - ``push_at_start_queue_full``
+   * - Requests swept across a start, a completion or a failure latch
+     - a push with four queued across the start of a job, an abort across
+       the completion cycle, and a push and an abort across the latch of a
+       SLVERR on R (section 5.5)
+     - ``push_sweep_across_start``, ``abort_sweep_across_completion``,
+       ``failure_latch_sweep_r_slverr``
    * - Interrupts
      - enable, mask, W1C
      - ``interrupts``
@@ -732,6 +738,19 @@ passing simulation, and the test fails if the script fails or is missing.
    * - APB back-to-back transfers
      - no idle cycle between transfers
      - ``apb_back_to_back_*``
+   * - APB wait state on every register
+     - reads and writes of every register and of every word outside the
+       map, with none, one and three idle cycles between transfers, every
+       PSTRB pattern on the staging registers, W1C with and without byte
+       lane 0, a refused push, ``irq_o`` after an IRQ_ENABLE write
+       (section 5.5)
+     - ``apb_one_wait_state_map``
+   * - Transfer ended by reset
+     - a reset of one cycle in the setup, first and second access cycle of
+       a staging, IRQ_ENABLE and CTRL.PUSH write, then a read in the first
+       cycle after reset, every register at its reset value, no VALID for
+       200 cycles and a checked job (section 5.5)
+     - ``apb_reset_ends_transfer``
    * - Reset
      - reset with bursts outstanding, APB access in the first cycle after
        reset, then a checked job
@@ -1078,6 +1097,85 @@ listed below.
    * - ``max_width_1280``
      - 177 s
 
+5.5 APB timing and requests placed by cycle
+-------------------------------------------
+
+Every APB transfer has one wait state (Sungrebe-OF Interface Datasheet,
+section 1.1). The BFM holds the access phase until PREADY is high and takes
+PRDATA and PSLVERR in that cycle. A monitor in the testbench counts the wait
+states of each transfer, and with ``+apb_wait_states=N`` it ends the run at
+the first transfer with another count. ``apb_one_wait_state_map`` and
+``apb_reset_ends_transfer`` give N = 1, and compare what the BFM took with
+the bus in the PREADY cycle after every transfer. A transfer that reset ends
+before PREADY is given up by the BFM, which ends the run unless the test
+expects it.
+
+A write is placed by the first cycle of its access phase, which is taken as
+the cycle it acts in. ``apb_one_wait_state_map`` checks this on IRQ_ENABLE.
+With an interrupt cause set, ``irq_o`` must change exactly two cycles after
+the first access cycle of a write that enables or masks it, because the
+register is written at the end of that cycle and ``irq_o`` is registered
+from it.
+
+The cycles in which a job starts and completes and in which a failure is
+latched are not seen at any port. The sweep tests derive them as listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Cycle
+     - Derived from
+   * - Completion
+     - The first cycle with ``irq_o`` high, less two. IRQ_STATUS is written
+       at the end of the completion cycle and ``irq_o`` is registered from
+       it.
+   * - Start
+     - The completion cycle less CPL_CYCLES, plus one.
+   * - Failure latch of a bus error
+     - The first cycle in which a push is refused and the last in which an
+       abort ends the job ABORTED. The two sweeps must agree, and the latch
+       must not come before the R beat that carries SLVERR.
+
+Each sweep replays one run from reset with the request moved by one cycle,
+two cycles either side of the derived cycle for a start or a completion, and
+from two cycles before to eight after the SLVERR beat for a failure. A
+reference run without the request gives the cycle, and every later run whose
+ports still show it must give the same one. The runs one cycle before, in
+and after the derived cycle must all be present. The outcomes are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Outcome
+   * - ``push_sweep_across_start``
+     - With one job active and four queued, a push before the start of the
+       next job is dropped with PSLVERR and STICKY bit 0. A push in the start
+       cycle or later is accepted and its job completes DONE.
+   * - ``abort_sweep_across_completion``
+     - An abort before the completion cycle ends the job ABORTED with the
+       hold set. An abort in the completion cycle or later is ignored, so the
+       record is DONE with the CPL_CYCLES of the reference run, only DONE is
+       set in IRQ_STATUS and the hold stays clear.
+   * - ``failure_latch_sweep_r_slverr``
+     - A push before the latch is accepted and is dropped with the queue, so
+       no job runs after the clear. A push in the latch cycle or later is
+       refused with PSLVERR and STICKY bit 1. An abort up to the latch cycle
+       gives ABORTED with address zero, and a later one leaves BUS_ERROR with
+       the address of the failing burst.
+
+``push_at_start_queue_full`` and ``abort_at_completion`` check the first two
+cases with fewer runs. The first takes the start of a job from idle as the
+cycle after its push to find the delay of ``irq_o``, which it allows to be one
+or two cycles. The second starts aborts in the six cycles before ``irq_o``
+rises and allows the first ignored one to lie one or two cycles before it.
+``abort_push_in_latch_cycle`` writes the push and the abort in one transfer,
+which meets the latch of the abort.
+
 6 Cover points
 ==============
 
@@ -1282,7 +1380,19 @@ testbench.
 7 Known issues
 ==============
 
-No check of the test lists fails. The breakdown of section 5.3 found the
+Two tests of the top-level list fail on the current RTL and are named in the
+known-issue list of the test runner. ``apb_one_wait_state_map`` and
+``apb_reset_ends_transfer`` expect one wait state on every APB transfer, which
+the register unit gives once its response comes from flops, and it still
+answers with none.
+
+The Sungrebe-OF Interface Datasheet gives no latency from an error response
+at the AXI port to the failure latch (section 4.2).
+``failure_latch_sweep_r_slverr`` measures four cycles from the
+R beat that carries SLVERR and checks only that a push and an abort meet the
+latch in the same cycle.
+
+The breakdown of section 5.3 found the
 cost listed below, which the Sungrebe-OF Microarchitecture does not state.
 The rate bound of the Sungrebe-OF Interface Datasheet, section 7.1, includes
 it, and the RTL is unchanged. The breakdown also found a descriptor check of
