@@ -738,6 +738,11 @@ passing simulation, and the test fails if the script fails or is missing.
    * - APB back-to-back transfers
      - no idle cycle between transfers
      - ``apb_back_to_back_*``
+   * - APB BFM against wait states
+     - a behavioral subordinate with none to three wait states and a poison
+       PRDATA and PSLVERR in its wait cycles, back to back and with idle
+       cycles, PSTRB, PSLVERR, reset in a wait cycle
+     - ``apb_bfm_wait_states``
    * - APB wait state on every register
      - reads and writes of every register and of every word outside the
        map, with none, one and three idle cycles between transfers, every
@@ -1102,7 +1107,9 @@ listed below.
 
 Every APB transfer has one wait state (Sungrebe-OF Interface Datasheet,
 section 1.1). The BFM holds the access phase until PREADY is high and takes
-PRDATA and PSLVERR in that cycle. A monitor in the testbench counts the wait
+PRDATA and PSLVERR in that cycle. ``apb_bfm_wait_states`` checks it against a
+behavioral subordinate that drives a poison PRDATA and the wrong PSLVERR in
+its wait cycles, so a BFM that samples early fails. A monitor in the testbench counts the wait
 states of each transfer, and with ``+apb_wait_states=N`` it ends the run at
 the first transfer with another count. ``apb_one_wait_state_map`` and
 ``apb_reset_ends_transfer`` give N = 1, and compare what the BFM took with
