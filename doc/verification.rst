@@ -1112,8 +1112,9 @@ behavioral subordinate that drives a poison PRDATA and the wrong PSLVERR in
 its wait cycles, so a BFM that samples early fails. A monitor in the testbench counts the wait
 states of each transfer, and with ``+apb_wait_states=N`` it ends the run at
 the first transfer with another count. ``apb_one_wait_state_map`` and
-``apb_reset_ends_transfer`` give N = 1, and compare what the BFM took with
-the bus in the PREADY cycle after every transfer. A transfer that reset ends
+``apb_reset_ends_transfer`` give N = 1, and after every transfer of their
+register checks they compare what the BFM took with the bus in the PREADY
+cycle. A transfer that reset ends
 before PREADY is given up by the BFM, which ends the run unless the test
 expects it.
 
