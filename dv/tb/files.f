@@ -1,4 +1,5 @@
 -f rtl/sgof.f
+dv/tb/sgof_tb.vlt
 dv/tb/sgof_apb_bfm.sv
 dv/tb/sgof_axi_mem.sv
 dv/tb/sgof_tb.sv

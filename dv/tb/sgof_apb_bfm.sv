@@ -50,6 +50,7 @@ module sgof_apb_bfm (
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, input int expect_error,
                           output logic [31:0] rdata);
+    /* verilator no_inline_task */
     // Drive at the falling edge and sample before the rising edge, so that
     // a transfer that follows another in the same time step cannot lose its
     // setup phase to the previous transfer's release.

@@ -268,6 +268,7 @@ module sgof_tb;
   longint unsigned open_cycle   = 0;
 
   task automatic watchdog_report();
+    /* verilator no_inline_task */
     $display("watchdog: %0d read and %0d write bursts, %0d read and %0d write beats, last address handshake at cycle %0d",
              u_mem.rd_bursts, u_mem.wr_bursts, u_mem.rd_beats, u_mem.wr_beats, u_mem.last_addr_cycle);
     $display("watchdog: %0d reads, %0d writes and %0d W beats outstanding, ARVALID %0b AWVALID %0b WVALID %0b",
@@ -635,6 +636,7 @@ module sgof_tb;
 
   // Memory preload and the first job's files
   task automatic load_case();
+    /* verilator no_inline_task */
     longint unsigned preload;
     if (!$value$plusargs("case_dir=%s", case_dir)) $fatal(1, "case: +case_dir is needed by this test");
     load_params();
@@ -671,6 +673,7 @@ module sgof_tb;
   int unsigned test_runs = 1;
 
   task automatic size_watchdog();
+    /* verilator no_inline_task */
     longint unsigned budget;
     int unsigned     value;
     int unsigned     slowest;
@@ -691,6 +694,7 @@ module sgof_tb;
   endtask
 
   task automatic load_job(int job);
+    /* verilator no_inline_task */
     string key;
     desc          = load_desc({case_dir, "/desc", job_suffix(job), ".txt"});
     key           = job == 0 ? "expect_result" : $sformatf("expect_result_%0d", job);
@@ -731,19 +735,23 @@ module sgof_tb;
   // ===========================================================================
 
   task automatic clocks(int n);
+    /* verilator no_inline_task */
     repeat (n) @(posedge clk);
   endtask
 
   task automatic reg_write(logic [11:0] addr, logic [31:0] data, int expect_err = ExpectOkay);
+    /* verilator no_inline_task */
     u_apb.apb_write(addr, data, 4'hf, expect_err);
   endtask
 
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data, input int expect_err = ExpectOkay);
+    /* verilator no_inline_task */
     u_apb.apb_read(addr, data, expect_err);
     if (addr == RegStatus && data[0] == 1'b0 && data[4:2] == 3'h0) jobs_open = 1'b0;
   endtask
 
   task automatic reg_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, string what);
+    /* verilator no_inline_task */
     logic [31:0] data;
     reg_read(addr, data);
     if ((data & mask) !== (value & mask)) begin
@@ -753,6 +761,7 @@ module sgof_tb;
   endtask
 
   task automatic read_status(output logic busy, output logic hold, output int queued, output int records);
+    /* verilator no_inline_task */
     logic [31:0] data;
     reg_read(RegStatus, data);
     busy    = data[0];
@@ -762,14 +771,17 @@ module sgof_tb;
   endtask
 
   task automatic expect_status(logic busy, logic hold, int queued, int records, string what);
+    /* verilator no_inline_task */
     reg_expect(RegStatus, {24'h0, 3'(records), 3'(queued), hold, busy}, 32'hff, what);
   endtask
 
   task automatic write_desc(desc_t d);
+    /* verilator no_inline_task */
     for (int i = 0; i < NumStaging; i++) reg_write(RegStaging + 12'(4 * i), d[i]);
   endtask
 
   task automatic push(int expect_err = ExpectOkay);
+    /* verilator no_inline_task */
     reg_write(RegCtrl, CtrlPush, expect_err);
     push_cycle = u_mem.cycle;
     if (!u_apb.last_error) open_jobs();
@@ -781,6 +793,7 @@ module sgof_tb;
   endfunction
 
   task automatic wait_record();
+    /* verilator no_inline_task */
     logic [31:0] data;
     forever begin
       reg_read(RegCplInfo, data);
@@ -790,6 +803,7 @@ module sgof_tb;
   endtask
 
   task automatic pop_record();
+    /* verilator no_inline_task */
     reg_read(RegCplInfo, cpl_info);
     reg_read(RegCplAddr, cpl_addr);
     reg_read(RegCplCycles, cpl_cycles);
@@ -798,6 +812,7 @@ module sgof_tb;
   endtask
 
   task automatic expect_record(logic [15:0] tag, int result, logic [31:0] addr, string what);
+    /* verilator no_inline_task */
     pop_record();
     $display("%s: record tag 0x%04h result %0d address 0x%08h cycles %0d", what, cpl_info[15:0],
              cpl_info[18:16], cpl_addr, cpl_cycles);
@@ -808,6 +823,7 @@ module sgof_tb;
   endtask
 
   task automatic reset_dut(int cycles = 8);
+    /* verilator no_inline_task */
     rst_n <= 1'b0;
     jobs_open = 1'b0;
     clocks(cycles);
@@ -820,6 +836,7 @@ module sgof_tb;
 
   // Every stored Q8.8 sample of the new pyramid, as a 16-bit word
   task automatic compare_pyramid(string what);
+    /* verilator no_inline_task */
     longint unsigned start;
     longint unsigned stride;
     int unsigned     rows;
@@ -853,6 +870,7 @@ module sgof_tb;
   endtask
 
   task automatic compare_expected(string what);
+    /* verilator no_inline_task */
     longint unsigned     errors;
     longint unsigned     total;
     logic [AxiDataW-1:0] got;
@@ -889,6 +907,7 @@ module sgof_tb;
   bit flow_dumped = 1'b0;
 
   task automatic dump_flow(string what);
+    /* verilator no_inline_task */
     string           path;
     int              fd;
     longint unsigned addr;
@@ -912,6 +931,7 @@ module sgof_tb;
 
   // Invert the expected bytes so a job that writes nothing cannot pass
   task automatic poison_expected();
+    /* verilator no_inline_task */
     foreach (expect_word[word]) begin
       for (int k = 0; k < AxiStrbW; k++) begin
         if (expect_mask[word][k]) u_mem.put_byte({word, 4'(k)}, ~expect_word[word][8*k+:8]);
@@ -920,6 +940,7 @@ module sgof_tb;
   endtask
 
   task automatic expect_idle_bus(string what);
+    /* verilator no_inline_task */
     if (u_mem.outstanding_reads() != 0 || u_mem.outstanding_writes() != 0 || u_mem.pending_wbeats() != 0) begin
       $fatal(1, "%s: %0d reads, %0d writes and %0d W beats outstanding after the completion record", what,
              u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats());
@@ -1040,6 +1061,7 @@ module sgof_tb;
   // Passes of a job in datasheet order: the pyramid pass, then the first
   // pass of every level from the coarsest, each followed by its later passes
   task automatic watch_start(desc_t d);
+    /* verilator no_inline_task */
     pass_t p;
     passes.delete();
     passes_expected.delete();
@@ -1139,6 +1161,7 @@ module sgof_tb;
   end
 
   task automatic watch_finish(string what);
+    /* verilator no_inline_task */
     longint unsigned pixels;
     longint unsigned span;
     if (!watch_on) return;
@@ -1169,6 +1192,7 @@ module sgof_tb;
   longint unsigned stat_fill_beats;
 
   task automatic stats_mark();
+    /* verilator no_inline_task */
     stat_rd_beats     = u_mem.rd_beats;
     stat_wr_beats     = u_mem.wr_beats;
     stat_handshakes   = u_mem.handshakes;
@@ -1186,6 +1210,7 @@ module sgof_tb;
 
   // Push the current job and check its record, bus and memory
   task automatic run_job(string what, bit check_memory = 1'b1);
+    /* verilator no_inline_task */
     longint unsigned observed;
     set_windows(desc, 1'b0);
     stats_mark();
@@ -1236,6 +1261,7 @@ module sgof_tb;
   endfunction
 
   task automatic configure_bus();
+    /* verilator no_inline_task */
     string       seed_name;
     int unsigned value;
     if ($value$plusargs("seed_name=%s", seed_name)) u_mem.seed = name_hash(seed_name);
@@ -1264,6 +1290,7 @@ module sgof_tb;
   // ===========================================================================
 
   task automatic test_case_job();
+    /* verilator no_inline_task */
     int          repeats;
     longint unsigned bytes;
     string       name;
@@ -1501,6 +1528,7 @@ module sgof_tb;
   int unsigned figures_missed = 0;
 
   task automatic figure(string name, real value, real target, bit whole);
+    /* verilator no_inline_task */
     string verdict;
     verdict = value <= target ? "PASS" : "FAIL";
     if (whole) $display("figure: %s %0d target %0d %s", name, longint'(value), longint'(target), verdict);
@@ -1511,6 +1539,7 @@ module sgof_tb;
   // Cycles a pixel of every first pass of the last run, from the last B of
   // the pass before it to its own last B, against the stated worst case
   task automatic first_pass_figures(int unsigned target);
+    /* verilator no_inline_task */
     longint unsigned pixels;
     int              seen;
     seen = 0;
@@ -1559,6 +1588,7 @@ module sgof_tb;
   endfunction
 
   task automatic test_sequence();
+    /* verilator no_inline_task */
     load_case();
     pass_watch = 1'b1;
     for (int job = 0; job < case_jobs; job++) begin
@@ -1600,6 +1630,7 @@ module sgof_tb;
 
   // Rerun the loaded job after a failure and check its output
   task automatic rerun_after_failure(string what);
+    /* verilator no_inline_task */
     u_mem.inj_r_on = 1'b0;
     u_mem.inj_b_on = 1'b0;
     u_mem.inj_r_arm++;
@@ -1612,6 +1643,7 @@ module sgof_tb;
 
   // Failed job: the record, the hold, a refused push and the clear
   task automatic check_failure(string what, int result, logic [31:0] addr, bit hold_cleared = 1'b0);
+    /* verilator no_inline_task */
     logic busy;
     logic hold;
     int   queued;
@@ -1639,6 +1671,7 @@ module sgof_tb;
 
   // Bus error on R or B at one pass kind, then a clean rerun
   task automatic test_bus_error();
+    /* verilator no_inline_task */
     string           channel;
     string           response;
     string           stage;
@@ -1714,6 +1747,7 @@ module sgof_tb;
 
   // Wait for a write burst half way down a level's flow, then abort
   task automatic abort_mid_level(string stage, logic [31:0] ctrl, int expect_err);
+    /* verilator no_inline_task */
     int unsigned     level;
     longint unsigned start;
     longint unsigned stride;
@@ -1747,6 +1781,7 @@ module sgof_tb;
   endtask
 
   task automatic test_abort();
+    /* verilator no_inline_task */
     string           stage;
     string           variant;
     logic            busy;
@@ -1790,6 +1825,7 @@ module sgof_tb;
   endtask
 
   task automatic test_abort_idle();
+    /* verilator no_inline_task */
     load_case();
     reg_write(RegCtrl, CtrlAbort);
     clocks(4);
@@ -1813,6 +1849,7 @@ module sgof_tb;
 
   // Six pushes: one job active, four queued, the sixth refused
   task automatic test_queue_full();
+    /* verilator no_inline_task */
     logic busy;
     logic hold;
     int   queued;
@@ -1853,6 +1890,7 @@ module sgof_tb;
 
   // Five unpopped records hold the sixth job in the queue
   task automatic test_cpl_fifo_full();
+    /* verilator no_inline_task */
     logic            busy;
     logic            hold;
     int              queued;
@@ -1880,6 +1918,7 @@ module sgof_tb;
   endtask
 
   task automatic wait_record_count(int count);
+    /* verilator no_inline_task */
     logic busy;
     logic hold;
     int   queued;
@@ -1891,11 +1930,13 @@ module sgof_tb;
   endtask
 
   task automatic expect_irq(logic level, string what);
+    /* verilator no_inline_task */
     clocks(2);
     if (irq !== level) $fatal(1, "interrupt: irq_o is %0b, expected %0b (%s)", irq, level, what);
   endtask
 
   task automatic test_interrupts();
+    /* verilator no_inline_task */
     desc_t bad;
     load_case();
     reg_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, "IRQ_ENABLE after reset");
@@ -1954,6 +1995,7 @@ module sgof_tb;
   endtask
 
   task automatic run_job_keep_irq(string what);
+    /* verilator no_inline_task */
     set_windows(desc, 1'b0);
     write_desc(desc);
     push();
@@ -1963,6 +2005,7 @@ module sgof_tb;
 
   // Staging writes during a job touch only later pushes
   task automatic test_staging_during_job();
+    /* verilator no_inline_task */
     desc_t           second;
     desc_t           first;
     logic            busy;
@@ -2026,6 +2069,7 @@ module sgof_tb;
 
   // Done, invalid and a dropped push in one queue
   task automatic test_back_to_back();
+    /* verilator no_inline_task */
     desc_t bad;
     desc_t late;
     load_case();
@@ -2070,6 +2114,7 @@ module sgof_tb;
 
   // Reset with bursts outstanding, an APB read in the first cycle after it
   task automatic test_reset_mid_traffic();
+    /* verilator no_inline_task */
     logic [31:0] data;
     load_case();
     set_windows(desc, 1'b0);
@@ -2098,6 +2143,7 @@ module sgof_tb;
 
   // Reset during a chosen pass kind, found by the nth burst of its stream
   task automatic test_reset_in_pass();
+    /* verilator no_inline_task */
     string           stage;
     int unsigned     level;
     longint unsigned start;
@@ -2198,11 +2244,13 @@ module sgof_tb;
   end
 
   task automatic wait_irq_rise();
+    /* verilator no_inline_task */
     while (irq_rise_armed) @(posedge clk);
   endtask
 
   // Arm the rise detector once a W1C has taken irq_o low
   task automatic rearm_irq_rise(string what);
+    /* verilator no_inline_task */
     repeat (8) begin
       if (irq === 1'b0) break;
       @(posedge clk);
@@ -2216,6 +2264,7 @@ module sgof_tb;
   // Start an APB write so that its access phase falls in cycle target
   task automatic write_at(logic [11:0] addr, logic [31:0] data, longint unsigned target, int expect_err,
                           string what);
+    /* verilator no_inline_task */
     longint unsigned seen;
     if (u_mem.cycle + access_lag > target) $fatal(1, "%s: cycle %0d is already past", what, target);
     while (u_mem.cycle + access_lag < target) @(posedge clk);
@@ -2227,6 +2276,7 @@ module sgof_tb;
   // Push from idle after a fresh reset. The job starts in the cycle after the
   // access phase, so its completion cycle is that phase plus CPL_CYCLES.
   task automatic race_start(logic [15:0] tag, output longint unsigned push_access);
+    /* verilator no_inline_task */
     longint unsigned called;
     reset_dut(4);
     clocks(2);
@@ -2245,6 +2295,7 @@ module sgof_tb;
   // relative to the first push
   task automatic push_race_run(longint unsigned offset, bit act, output longint unsigned rise[2],
                                output logic [31:0] cycles[2], output bit accepted);
+    /* verilator no_inline_task */
     longint unsigned push_access;
     logic            busy;
     logic            hold;
@@ -2288,6 +2339,7 @@ module sgof_tb;
 
   // A push in the cycle a job starts with four queued is accepted
   task automatic test_push_at_start();
+    /* verilator no_inline_task */
     longint unsigned rise[2];
     longint unsigned seen_rise[2];
     logic [31:0]     cycles[2];
@@ -2325,6 +2377,7 @@ module sgof_tb;
 
   // A W1C of IRQ_STATUS.DONE in the cycle the job sets it leaves it set
   task automatic test_irq_set_clear();
+    /* verilator no_inline_task */
     longint unsigned push_access;
     longint unsigned irq_delay;
     logic [31:0]     cycles;
@@ -2374,6 +2427,7 @@ module sgof_tb;
 
   task automatic map_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, int expect_err,
                             string what);
+    /* verilator no_inline_task */
     logic [31:0] data;
     reg_read(addr, data, ExpectAny);
     if ((data & mask) !== (value & mask) || (expect_err != ExpectAny && u_apb.last_error != expect_err)) begin
@@ -2384,6 +2438,7 @@ module sgof_tb;
   endtask
 
   task automatic map_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, int expect_err, string what);
+    /* verilator no_inline_task */
     u_apb.apb_write(addr, data, strb, ExpectAny);
     if (expect_err != ExpectAny && u_apb.last_error != expect_err) begin
       map_errors++;
@@ -2393,6 +2448,7 @@ module sgof_tb;
   endtask
 
   task automatic test_register_map();
+    /* verilator no_inline_task */
     logic [11:0] holes[$] = '{12'h01c, 12'h030, 12'h03c, 12'h074, 12'h100, 12'hffc};
     map_errors = 0;
     map_expect(RegId, IdValue, 32'hffff_ffff, ExpectOkay, "ID");
@@ -2440,6 +2496,7 @@ module sgof_tb;
   // Push the job with all causes enabled and return the irq rise after the push
   task automatic sweep_run(int action_offset, logic [31:0] action, int expect_err, output int result,
                            output longint unsigned irq_offset, output bit action_error);
+    /* verilator no_inline_task */
     longint unsigned target;
     reset_dut(4);
     clocks(2);
@@ -2468,6 +2525,7 @@ module sgof_tb;
   endtask
 
   task automatic test_abort_at_completion();
+    /* verilator no_inline_task */
     int              result;
     longint unsigned irq_offset;
     longint unsigned base_irq;
