@@ -16,8 +16,9 @@ run keeps its coverage.dat, and the runs are recorded for make coverage.
 """
 
 import argparse
-import concurrent.futures as futures
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import pathlib
@@ -343,6 +344,121 @@ def write_record(results, digest_start):
     path.write_text(json.dumps(record, indent=1, sort_keys=True) + "\n")
 
 
+# -----------------------------------------------------------------------------
+# Scheduling
+# -----------------------------------------------------------------------------
+# A build's estimate is its own time plus the longest run it enables, and the
+# worker takes the ready item of the longest estimate. Without times of an
+# earlier run, builds come first and the larger source lists lead, because the
+# top-level models take longest to compile.
+def source_bytes(test):
+    total = 0
+    for name in read_file_list(test["folder"] / "files.f"):
+        path = ROOT / name
+        if path.is_file():
+            total += path.stat().st_size
+    return total
+
+
+def schedule(tests, builds, args, last_times):
+    known_runs = {run_id(test): last_times.get(run_id(test), 0.0) for test in tests}
+    waiting = {key: [] for key in builds}
+    ready = []
+    order = itertools.count()
+
+    def offer(kind, item, estimate, size=0):
+        heapq.heappush(ready, (-estimate, -size, next(order), kind, item))
+
+    for test in tests:
+        if "top" in test:
+            waiting[build_key(test)].append(test)
+        else:
+            offer("run", (test, None), known_runs[run_id(test)])
+    for key, test in builds.items():
+        longest = max(known_runs[run_id(other)] for other in waiting[key])
+        seconds = last_times.get(f"build {key}")
+        estimate = float("inf") if seconds is None else seconds + longest
+        offer("build", (key, test), estimate, source_bytes(test))
+
+    outcome = {"tests": {}, "builds": {}, "runs": {}, "times": {}, "builds_done": 0.0}
+    begin = time.time()
+    left = [len(builds) + len(tests)]
+    state = threading.Condition()
+
+    def settle_build(key, ok, seconds, log):
+        print(f"build {'ok  ' if ok else 'FAIL'} {key} ({seconds:.0f} s)", flush=True)
+        outcome["builds"][key] = seconds
+        outcome["times"][f"build {key}"] = seconds
+        outcome["builds_done"] = max(outcome["builds_done"], time.time() - begin)
+        if ok:
+            for test in waiting[key]:
+                offer("run", (test, key), known_runs[run_id(test)])
+            return
+        print(log.read_text()[-3000:])
+        for test in waiting[key]:
+            outcome["tests"][run_id(test)] = ("fail", "build failed", None)
+            print(f"FAIL {test['name']} (build failed)", flush=True)
+            left[0] -= 1
+
+    def settle_run(test, name, ok, seconds, log, reason):
+        outcome["runs"][run_id(test)] = seconds
+        outcome["times"][run_id(test)] = seconds
+        outcome["tests"][run_id(test)] = ("pass" if ok else "fail", reason, log)
+        if ok:
+            print(f"pass {name} ({seconds:.0f} s)", flush=True)
+        elif name in args.known:
+            print(f"FAIL {name} ({reason}, listed known issue) log {os.path.relpath(log, ROOT)}", flush=True)
+        else:
+            print(f"FAIL {name} ({reason}) log {os.path.relpath(log, ROOT)}", flush=True)
+            print("\n".join(log.read_text().splitlines()[-20:]))
+
+    def worker():
+        while True:
+            with state:
+                while not ready and left[0] > 0:
+                    state.wait()
+                if left[0] == 0:
+                    state.notify_all()
+                    return
+                _, _, _, kind, item = heapq.heappop(ready)
+            # An exception in a worker would leave the others waiting, so it fails the item
+            if kind == "build":
+                key, test = item
+                start = time.time()
+                try:
+                    result = build(key, test, 2, args.opt)
+                except Exception as error:
+                    log = BUILD / "sim" / key / "build.log"
+                    log.parent.mkdir(parents=True, exist_ok=True)
+                    log.write_text(f"runner: build raised {error!r}\n")
+                    result = (key, False, time.time() - start, log)
+                with state:
+                    settle_build(*result)
+                    left[0] -= 1
+                    state.notify_all()
+            else:
+                test, key = item
+                start = time.time()
+                try:
+                    result = run(test, key, args.timeout)
+                except Exception as error:
+                    log = run_folder(test) / "run.log"
+                    log.parent.mkdir(parents=True, exist_ok=True)
+                    log.write_text(f"runner: run raised {error!r}\n")
+                    result = (test["name"], False, time.time() - start, log, "runner error")
+                with state:
+                    settle_run(test, *result)
+                    left[0] -= 1
+                    state.notify_all()
+
+    workers = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in workers:
+        thread.start()
+    for thread in workers:
+        thread.join()
+    return outcome
+
+
 def print_slowest(builds, runs, count=8):
     if builds:
         print(f"slowest builds (of {len(builds)}, {sum(builds.values()):.0f} s in all):")
@@ -387,6 +503,7 @@ def main():
         for line in known_file.read_text().splitlines():
             if line.strip() and not line.startswith("#"):
                 known.add(line.split()[0])
+    args.known = known
 
     # Sequential run that stops at the first failure, building only what it needs
     if args.first_fail:
@@ -415,27 +532,12 @@ def main():
         print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
         return 1 if failed or not tests else 0
 
-    # Builds
+    # Builds and runs share one pool of workers
     begin = time.time()
     builds = {}
     for test in tests:
         if "top" in test:
             builds.setdefault(build_key(test), test)
-    failed_builds = set()
-    build_times = {}
-    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for key, ok, seconds, log in pool.map(lambda item: build(item[0], item[1], 2, args.opt), builds.items()):
-            print(f"build {'ok  ' if ok else 'FAIL'} {key} ({seconds:.0f} s)", flush=True)
-            build_times[key] = seconds
-            if not ok:
-                failed_builds.add(key)
-                print(log.read_text()[-3000:])
-    build_wall = time.time() - begin
-
-    # Runs, longest first from the times of the last run
-    passed, failed, known_failed = [], [], []
-    run_times = {}
-    results = {}
     last_times = {}
     times_file = BUILD / "run" / "times.json"
     if times_file.exists():
@@ -443,41 +545,30 @@ def main():
             last_times = json.loads(times_file.read_text())
         except ValueError:
             last_times = {}
-    jobs = []
-    with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for test in sorted(tests, key=lambda test: -last_times.get(run_id(test), 0.0)):
-            key = build_key(test) if "top" in test else None
-            if key in failed_builds:
-                failed.append(test["name"])
-                results[run_id(test)] = (test, "fail")
-                print(f"FAIL {test['name']} (build failed)", flush=True)
-                continue
-            jobs.append((pool.submit(run, test, key, args.timeout), test))
-        for job in futures.as_completed([job for job, _ in jobs]):
-            name, ok, seconds, log, reason = job.result()
-            test = next(test for other, test in jobs if other is job)
-            run_times[run_id(test)] = seconds
-            if ok:
-                passed.append(name)
-                results[run_id(test)] = (test, "pass")
-                print(f"pass {name} ({seconds:.0f} s)", flush=True)
-            elif name in known:
-                known_failed.append(name)
-                results[run_id(test)] = (test, "known issue")
-                print(f"FAIL {name} ({reason}, listed known issue) log {os.path.relpath(log, ROOT)}", flush=True)
-            else:
-                failed.append(name)
-                results[run_id(test)] = (test, "fail")
-                print(f"FAIL {name} ({reason}) log {os.path.relpath(log, ROOT)}", flush=True)
-                print("\n".join(log.read_text().splitlines()[-20:]))
+    outcome = schedule(tests, builds, args, last_times)
+
+    passed, failed, known_failed = [], [], []
+    results = {}
+    for test in tests:
+        status, reason, log = outcome["tests"][run_id(test)]
+        if status == "pass":
+            passed.append(test["name"])
+        elif status == "fail" and test["name"] in known and reason != "build failed":
+            known_failed.append(test["name"])
+            status = "known issue"
+        else:
+            failed.append(test["name"])
+            status = "fail"
+        results[run_id(test)] = (test, status)
     times_file.parent.mkdir(parents=True, exist_ok=True)
-    times_file.write_text(json.dumps({**last_times, **run_times}, indent=1, sort_keys=True) + "\n")
+    times_file.write_text(json.dumps({**last_times, **outcome["times"]}, indent=1, sort_keys=True) + "\n")
 
     if args.coverage:
         write_record({name: item for name, item in results.items() if "top" in item[0]}, digest_start)
-    print_slowest(build_times, run_times)
-    print(f"{args.label}: builds {build_wall:.0f} s, runs {time.time() - begin - build_wall:.0f} s "
-          f"with {args.jobs} jobs")
+    print_slowest(outcome["builds"], outcome["runs"])
+    print(f"{args.label}: {len(outcome['builds'])} builds of {sum(outcome['builds'].values()):.0f} s and "
+          f"{len(outcome['runs'])} runs of {sum(outcome['runs'].values()):.0f} s, last build done at "
+          f"{outcome['builds_done']:.0f} s, {time.time() - begin:.0f} s in all with {args.jobs} jobs")
     if known_failed:
         print(f"known issues: {len(known_failed)} listed tests failed: {', '.join(sorted(known_failed))}")
     print(f"{args.label}: {len(passed)} passed, {len(failed)} failed")
