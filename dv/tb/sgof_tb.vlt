@@ -4,7 +4,8 @@
 
 `verilator_config
 
-// Testbench tasks are built as functions of their own, which shortens the C++
-// compile of the main process. They drive and sample the engine's ports, and
-// the scheduler of version 5.052 orders these accesses with the calling process.
+// Testbench tasks are built as functions of their own to shorten the C++
+// compile of the main process. IMPURE flags every one of them, because they
+// reach the engine's ports and the testbench state. Test logs are the same
+// with the tasks inlined and apart.
 lint_off -rule IMPURE -file "*dv/tb/*.sv"
