@@ -986,49 +986,114 @@ and it appears to be held by the 32 outstanding fills over their round trip
 rather than by the R bandwidth, of which the fills use about 0.55 beat a
 clock.
 
-5.4 Run time
+5.5 Run time
 ------------
 
 ``make test`` builds one simulation model for each testbench and parameter
 set, and every test of that testbench with the same parameters runs on it. A
 ``-G`` value equal to the default of the top module is dropped before the
-build, so such a test shares the default model. The Verilator runtime objects
-depend only on the build options, so the first build compiles them and every
-later build of the same options takes them over. The models carry the
-coverage points of section 6.3, and ``make coverage`` reuses their runs. The
-runner lists the slowest builds and tests before its closing line, and starts
-the runs longest first by the times of the previous run in the same build
-folder.
+build, so such a test shares the default model. The lists need 41 models,
+no two of them alike. The Verilator runtime objects depend only on the build
+options, so the first build compiles them and every later build of the same
+options takes them over. The models carry the coverage points of section
+6.3, and ``make coverage`` takes their runs instead of building again.
 
-The lists of ``make test`` and ``make perf`` are as section 5.2 gives them.
-No test was moved out of ``make test`` or dropped to shorten it.
+Builds and runs share one pool of ``JOBS`` workers, and each build compiles
+its C++ with two jobs. A model's tests can start as soon as it is built. The
+runner keeps the time of every build and test in ``build/run/times.json`` and
+gives a free worker the ready item with the longest chain, which for a build
+is its own time plus the longest test it enables. Without earlier times, as
+in a clean clone, the builds come first, largest source list first, and the
+tests follow in the order their models were built. The runner lists the
+slowest builds and tests before its closing line.
 
-The times below were measured by ``make test`` and then ``make coverage``
-on the build machine (eight cores, shared), with two parallel jobs under
-``nice -n 15``, while layout runs and other simulations held the load average
-between 19 and 32. They are therefore far longer than on an idle machine and
-serve to compare builds and tests with one another. ``.ci/run`` as a whole
-and ``make formal`` were not timed, and ``make mutants`` is given in section
-9.4.
+Every task of the top-level testbench and the transfer task of its APB model
+carry the ``no_inline_task`` metacomment, and a new task should carry it
+too. Verilator then builds each task as a C++ coroutine of its own. Without
+it, every call is copied into the calling process, and the main process
+became one coroutine that a single compiler process had to translate (the
+APB transfer alone was copied 1,000 times). Verilator 5.052 flags these
+tasks with IMPURE because they reach variables outside themselves, and
+``dv/tb/sgof_tb.vlt`` waives the warning for the testbench files only. The
+default top-level model with coverage, built alone by ``run_tests.py``
+before and after the change, is compared below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
+
+   * - Quantity
+     - Tasks inlined
+     - Tasks apart
+   * - Generated C++
+     - 536,000 lines
+     - 228,000 lines
+   * - Largest function
+     - main process, 388,000 lines
+     - ``test_case_job``, 23,000 lines
+   * - Build CPU time (user and system)
+     - 230 s
+     - 119 s
+   * - Build wall time
+     - 160 s, load average 4 to 7
+     - 101 s, load average 13 to 14
+
+Every top-level test was also run on models built from the sources before
+the change, one for each of the seven parameter sets and testbenches. All
+130 tests wrote the same logs on both, including the cycle counts, the
+endpoint errors and the simulated time at the end, apart from paths and
+source line numbers.
+
+The lists of ``make test`` and ``make perf`` are as section 5.2 gives them.
+No test was moved out of ``make test`` or dropped to shorten it. The longest
+tests each check a case that no shorter test of ``make test`` covers in
+full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
+``warp_rotate_cycles`` measures the warp rate on a whole 1280x800 frame, and
+``first_pass_rough_flash_1280``, ``model_accuracy`` and the four
+``acc_*_320x200`` tests give the figures of sections 5.4, 4.2 and 4.3.
+
+The steps below were measured one after another in one clone on the build
+machine (eight cores, shared), with ``JOBS=2``, while layout runs and other
+simulations held the load average between 15 and 25. The CPU time of
+``make test`` was 4,572 s (user and system), so the two workers held about
+1.2 cores on average. ``make formal`` and ``make mutants`` were not run,
+because neither changed, and ``.ci/run`` as a whole was not timed. No step
+was measured on a 2-core machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
 
    * - Step
      - Measured
+     - Result
+   * - ``make lint``
+     - 49 s
+     - ``lint: passed``
+   * - ``make elab``
+     - 118 s
+     - ``elab: passed``
    * - ``make test``, 41 model builds
-     - 40 min 41 s
-   * - ``make test``, 351 test runs
-     - 43 min 32 s
+     - 3,119 s summed, the last done at 1,566 s
+     - every build passed
+   * - ``make test``, 355 test runs
+     - 4,494 s summed
+     - ``test: 354 passed, 1 failed``
    * - ``make test`` in all
-     - 84 min 12 s, ``test: 350 passed, 0 failed`` and the listed
-       ``cycles_64x64_three_levels``
+     - 3,820 s (63 min 40 s)
+     - ``model_self_check`` failed because the Python of the clone had no
+       SciPy, and passed in 13 s once SciPy was installed as ``.ci/run``
+       installs it
    * - ``make coverage`` on the recorded runs
-     - 68 s, ``coverage: 31 passed, 0 failed``
+     - 19 s
+     - ``coverage: 31 passed, 0 failed``, all 353 runs taken from
+       ``make test``
 
-The builds take about half of ``make test``. Their share by testbench is
-given below, as the sum of the build times.
+Summed over the models, the builds took 3,119 s, against 4,873 s in the
+last measured run before the change, which ran under ``nice -n 15`` at a load
+average of 19 to 32. The top-level models took 940 s, against 2,265 s. The
+loads differ, so the CPU times of the default model above are the firmer
+comparison. The share of the builds by testbench is given below.
 
 .. list-table::
    :header-rows: 1
@@ -1037,27 +1102,23 @@ given below, as the sum of the build times.
    * - Testbench
      - Models
      - Build time, summed
-   * - ``sgof_tb`` (top level)
-     - 6
-     - 2265 s, 349 to 426 s each
    * - ``sgof_ctrl_tb``
      - 13
-     - 1158 s
+     - 1,032 s, 55 to 95 s each
+   * - ``sgof_tb`` (top level)
+     - 6
+     - 940 s, 117 to 179 s each
    * - ``sgof_pyr_tb``
      - 6
-     - 443 s
+     - 384 s
    * - ``tb_sgof_warp``
      - 3
-     - 346 s
+     - 246 s
    * - every other testbench
      - 13
-     - 661 s
+     - 517 s
 
-A top-level model takes so long because the main process of the testbench,
-with every task inlined, becomes one coroutine of about 288,000 lines of C++
-that a single compiler process must translate. Verilator 5.052 refuses
-``no_inline`` for tasks, so it cannot be split there. The slowest tests are
-listed below.
+The slowest tests of that run are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1066,17 +1127,17 @@ listed below.
    * - Test
      - Run time
    * - ``max_width_1920``
-     - 574 s
+     - 432 s
    * - ``warp_rotate_cycles``
-     - 561 s
-   * - ``acc_zoom_320x200``, ``acc_mixed_320x200``
-     - 259 s, 258 s
+     - 344 s
+   * - ``first_pass_rough_flash_1280``
+     - 274 s
    * - ``model_accuracy``
-     - 242 s
+     - 217 s
+   * - ``acc_mixed_320x200``, ``acc_zoom_320x200``
+     - 190 s, 178 s
    * - ``acc_translate_320x200``, ``acc_rotate_320x200``
-     - 200 s, 195 s
-   * - ``max_width_1280``
-     - 177 s
+     - 160 s, 159 s
 
 6 Cover points
 ==============
@@ -1250,7 +1311,7 @@ function. The exclusions are listed below.
        they never run in simulation
 
 The figures below were measured by ``make coverage`` on the runs of
-``make test`` described in section 5.4. Lines and branch arms are counted
+``make test`` described in section 5.5. Lines and branch arms are counted
 with the exclusions above, and the failing listed test
 ``cycles_64x64_three_levels`` is left out of the merge. In that run the
 control tests ``queue_full`` and ``abort_idle`` shared a run folder with the
@@ -1834,7 +1895,7 @@ the 8-core build machine. The three new rows were then run alone by the same
 script and ended with M31 and M32 killed and M33 proved equivalent.
 
 The whole table was run again by ``make mutants`` with two parallel rows
-under ``nice -n 15`` on the loaded build machine of section 5.4, and took
+under ``nice -n 15`` on the loaded build machine of section 5.5, and took
 22 min 32 s. Every row gave the result listed below except M15, whose line
 had moved from line 115 to line 143 of ``sgof_warp_up.sv`` when the coarse
 flow inputs of the upsampler were registered, so the run ended with
