@@ -2631,6 +2631,7 @@ module sgof_tb;
   int access_errors;
 
   task automatic access_fail(string message);
+    /* verilator no_inline_task */
     access_errors++;
     $display("access: %s", message);
   endtask
@@ -2638,6 +2639,7 @@ module sgof_tb;
   // One transfer, with the BFM's result held against the bus in the PREADY cycle
   task automatic access_transfer(bit write, logic [11:0] addr, logic [31:0] data, logic [3:0] strb,
                                  int expect_err, output logic [31:0] read_data);
+    /* verilator no_inline_task */
     int unsigned count;
     count = apb_done_count;
     read_data = 'x;
@@ -2661,12 +2663,14 @@ module sgof_tb;
   endtask
 
   task automatic access_write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, int expect_err);
+    /* verilator no_inline_task */
     logic [31:0] unused;
     access_transfer(1'b1, addr, data, strb, expect_err, unused);
   endtask
 
   task automatic access_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask, int expect_err,
                                string what);
+    /* verilator no_inline_task */
     logic [31:0] data;
     access_transfer(1'b0, addr, 32'h0, 4'h0, expect_err, data);
     if ((data & mask) !== (value & mask)) begin
@@ -2689,6 +2693,7 @@ module sgof_tb;
 
   // Every register at its reset value, the first read in the cycle after reset
   task automatic access_reset_values(string what);
+    /* verilator no_inline_task */
     logic [31:0] config_value;
     config_value = {5'h0, 11'(MAX_WIDTH), 8'h0, 4'(PYR_LEVELS), 4'(NUM_STAGES)};
     access_expect(RegId, IdValue, 32'hffff_ffff, ExpectOkay, what);
@@ -2713,6 +2718,7 @@ module sgof_tb;
 
   // Staging registers through every PSTRB pattern, each write read back at once
   task automatic access_staging(output logic [31:0] held[NumStaging]);
+    /* verilator no_inline_task */
     logic [11:0] addr;
     logic [31:0] data;
     for (int i = 0; i < NumStaging; i++) begin
@@ -2730,6 +2736,7 @@ module sgof_tb;
   endtask
 
   task automatic access_irq_enable();
+    /* verilator no_inline_task */
     access_write(RegIrqEnable, 32'hffff_ffff, 4'h1, ExpectOkay);
     access_expect(RegIrqEnable, 32'h7, 32'h7, ExpectOkay, "IRQ_ENABLE");
     access_write(RegIrqEnable, 32'h0, 4'he, ExpectOkay);
@@ -2742,6 +2749,7 @@ module sgof_tb;
 
   // Read-only registers ignore writes without an error
   task automatic access_read_only();
+    /* verilator no_inline_task */
     logic [11:0] fixed[$] = '{RegId, RegConfig, RegStatus, RegCplInfo, RegCplAddr, RegCplCycles};
     logic [31:0] original[$];
     logic [31:0] data;
@@ -2761,6 +2769,7 @@ module sgof_tb;
 
   // Every word outside the map, then the mapped state left as it was
   task automatic access_unmapped(logic [31:0] held[NumStaging]);
+    /* verilator no_inline_task */
     logic [11:0] addr;
     for (int word = 0; word < 1024; word++) begin
       addr = 12'(4 * word);
@@ -2784,6 +2793,7 @@ module sgof_tb;
 
   // Cycles from the first access cycle of an IRQ_ENABLE write to the edge of irq_o
   task automatic access_irq_lag(logic [31:0] enable, string what);
+    /* verilator no_inline_task */
     longint unsigned first;
     access_write(RegIrqEnable, enable, 4'hf, ExpectOkay);
     first = apb_first_cycle;
@@ -2796,6 +2806,7 @@ module sgof_tb;
 
   // Refused push and W1C lanes with an invalid job from zero staging
   task automatic access_flags();
+    /* verilator no_inline_task */
     logic [31:0] data;
     for (int i = 0; i < NumStaging; i++) access_write(RegStaging + 12'(4 * i), 32'h0, 4'hf, ExpectOkay);
     access_write(RegCtrl, CtrlPush, 4'hf, ExpectOkay);
@@ -2836,6 +2847,7 @@ module sgof_tb;
 
   // Every register, back to back and with idle cycles between transfers
   task automatic test_apb_access();
+    /* verilator no_inline_task */
     int unsigned idles[3] = '{0, 1, 3};
     logic [31:0] held[NumStaging];
     if (apb_wait_states < 0) $fatal(1, "access: +apb_wait_states is needed by this test");
@@ -2865,6 +2877,7 @@ module sgof_tb;
   // a write. The transfer must leave no trace, and the first read after the
   // pulse starts in the cycle after it.
   task automatic test_apb_reset();
+    /* verilator no_inline_task */
     string       phases[3]  = '{"setup", "first access", "second access"};
     logic [11:0] targets[3] = '{RegStaging + 12'(4 * DSize), RegIrqEnable, RegCtrl};
     logic [31:0] values[3]  = '{32'h00ff_00ff, 32'h7, CtrlPush};
@@ -2918,6 +2931,7 @@ module sgof_tb;
 
   // Push with four queued, swept across the start of the second job
   task automatic test_push_start_sweep();
+    /* verilator no_inline_task */
     longint unsigned rise[2];
     logic [31:0]     cycles[2];
     longint unsigned reference;
@@ -2955,6 +2969,7 @@ module sgof_tb;
   // One job from reset with an abort placed at offset from its push
   task automatic completion_abort_run(longint unsigned offset, bit act, output int result,
                                       output logic [31:0] cycles, output longint unsigned completion);
+    /* verilator no_inline_task */
     longint unsigned push_access;
     logic            busy;
     logic            hold;
@@ -2993,6 +3008,7 @@ module sgof_tb;
 
   // Abort swept across the completion cycle
   task automatic test_abort_sweep();
+    /* verilator no_inline_task */
     int              result;
     logic [31:0]     cycles;
     logic [31:0]     reference_cycles;
@@ -3033,6 +3049,7 @@ module sgof_tb;
   // response comes back error_at cycles after the push.
   task automatic failure_run(int action, longint unsigned offset, output bit refused, output int result,
                              output longint unsigned error_at);
+    /* verilator no_inline_task */
     longint unsigned start;
     longint unsigned stride;
     int unsigned     rows;
@@ -3110,6 +3127,7 @@ module sgof_tb;
   localparam int FailureLast  = 8;
 
   task automatic test_failure_latch_sweep();
+    /* verilator no_inline_task */
     bit              refused;
     int              result;
     longint unsigned error_at;
