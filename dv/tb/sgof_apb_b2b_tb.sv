@@ -15,17 +15,20 @@ module sgof_apb_b2b_tb
 
   always #5 clk = ~clk;
 
-  logic        psel;
-  logic        penable;
-  logic        pwrite;
-  logic [11:0] paddr;
-  logic [31:0] pwdata;
-  logic [ 3:0] pstrb;
-  logic [ 2:0] pprot;
-  logic [31:0] prdata;
-  logic        pready;
-  logic        pslverr;
-  int unsigned errors = 0;
+  logic               psel;
+  logic               penable;
+  logic               pwrite;
+  logic        [11:0] paddr;
+  logic        [31:0] pwdata;
+  logic        [ 3:0] pstrb;
+  logic        [ 2:0] pprot;
+  logic        [31:0] prdata;
+  logic               pready;
+  logic               pslverr;
+  int unsigned        errors = 0;
+  int unsigned        cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
 
   sgof_top #(
       .MAX_WIDTH (MAX_WIDTH),
@@ -100,9 +103,24 @@ module sgof_apb_b2b_tb
   );
 
   // Checks
+  // Every transfer has exactly one wait state (Sungrebe-OF Interface
+  // Datasheet, section 1.1)
+  task automatic check_wait(logic [11:0] addr);
+    if (u_apb.last_wait_states != 1) begin
+      errors++;
+      $display("b2b: 0x%03h took %0d wait states, expected 1", addr, u_apb.last_wait_states);
+    end
+  endtask
+
+  task automatic write(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, int expect_err);
+    u_apb.apb_write(addr, data, strb, expect_err);
+    check_wait(addr);
+  endtask
+
   task automatic expect_read(logic [11:0] addr, logic [31:0] value, logic error);
     logic [31:0] data;
     u_apb.apb_read(addr, data, 2);
+    check_wait(addr);
     if (data !== value || u_apb.last_error !== error) begin
       errors++;
       $display("b2b: 0x%03h reads 0x%08h PSLVERR %0b, expected 0x%08h PSLVERR %0b", addr, data,
@@ -117,26 +135,38 @@ module sgof_apb_b2b_tb
   end
 
   // Sequence with no idle cycle between transfers
+  int unsigned first_cycle;
+  int unsigned first_transfer;
+
   initial begin
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
     u_apb.idle_cycles = 0;
+    first_cycle = cycle;
+    first_transfer = u_apb.transfers;
 
     for (int i = 0; i < 9; i++) begin
       automatic logic [11:0] addr = RegPrevBase + 12'(4 * i);
-      u_apb.apb_write(addr, 32'h1122_3340 + 32'(i << 8), 4'hf, 0);
+      write(addr, 32'h1122_3340 + 32'(i << 8), 4'hf, 0);
       expect_read(addr, 32'h1122_3340 + 32'(i << 8), 1'b0);
-      u_apb.apb_write(addr, 32'haabb_ccdd, 4'b0101, 0);
+      write(addr, 32'haabb_ccdd, 4'b0101, 0);
       expect_read(addr, 32'h11bb_33dd + 32'(i << 8), 1'b0);
     end
-    u_apb.apb_write(RegIrqEnable, 32'h5, 4'hf, 0);
-    u_apb.apb_write(RegIrqEnable, 32'h2, 4'hf, 0);
+    write(RegIrqEnable, 32'h5, 4'hf, 0);
+    write(RegIrqEnable, 32'h2, 4'hf, 0);
     expect_read(RegIrqEnable, 32'h2, 1'b0);
     expect_read(12'h030, 32'h0, 1'b1);
     expect_read(12'h074, 32'h0, 1'b1);
-    u_apb.apb_write(12'h100, 32'hffff_ffff, 4'hf, 1);
+    write(12'h100, 32'hffff_ffff, 4'hf, 1);
     expect_read(RegId, IdValue, 1'b0);
+
+    // Setup, wait state and access: three cycles a transfer
+    if (cycle - first_cycle != 3 * (u_apb.transfers - first_transfer)) begin
+      errors++;
+      $display("b2b: %0d transfers took %0d cycles, expected three each", u_apb.transfers - first_transfer,
+               cycle - first_cycle);
+    end
 
     if (errors != 0) $fatal(1, "b2b: %0d checks failed", errors);
     $display("TB PASS");

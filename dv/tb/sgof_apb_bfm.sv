@@ -3,16 +3,16 @@
 // =============================================================================
 
 module sgof_apb_bfm (
-    input  logic        clk_i,
-    input  logic        rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
     output logic        psel_o,
     output logic        penable_o,
     output logic        pwrite_o,
     output logic [11:0] paddr_o,
     output logic [31:0] pwdata_o,
-    output logic [3:0]  pstrb_o,
-    output logic [2:0]  pprot_o,
+    output logic [ 3:0] pstrb_o,
+    output logic [ 2:0] pprot_o,
     input  logic [31:0] prdata_i,
     input  logic        pready_i,
     input  logic        pslverr_i
@@ -22,14 +22,17 @@ module sgof_apb_bfm (
   // Error expectation codes
   // ===========================================================================
 
-  localparam int ExpectOkay  = 0;
+  localparam int ExpectOkay = 0;
   localparam int ExpectError = 1;
-  localparam int ExpectAny   = 2;
+  localparam int ExpectAny = 2;
 
-  int unsigned idle_cycles = 0;
-  bit          last_error = 1'b0;
-  logic [31:0] last_rdata = '0;
-  int unsigned transfers = 0;
+  // A transfer that waits longer than max_wait_states for PREADY fails
+  int unsigned        idle_cycles = 0;
+  int unsigned        max_wait_states = 16;
+  bit                 last_error = 1'b0;
+  logic        [31:0] last_rdata = '0;
+  int unsigned        last_wait_states = 0;
+  int unsigned        transfers = 0;
 
   initial begin
     psel_o    = 1'b0;
@@ -47,9 +50,9 @@ module sgof_apb_bfm (
 
   // Tasks are entered right after a rising edge and return right after the
   // edge that ends the access phase, so transfers can run back to back.
+  // PSLVERR and PRDATA are taken in the cycle in which PREADY is high.
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, input int expect_error,
-                          output logic [31:0] rdata);
+                          input logic [3:0] strb, input int expect_error, output logic [31:0] rdata);
     // Drive at the falling edge and sample before the rising edge, so that
     // a transfer that follows another in the same time step cannot lose its
     // setup phase to the previous transfer's release.
@@ -66,8 +69,16 @@ module sgof_apb_bfm (
     penable_o = 1'b1;
     #1;
 
-    if (pready_i !== 1'b1) begin
-      $fatal(1, "apb: PREADY low in the access phase at 0x%03h (wait states are not allowed)", addr);
+    // Access phase, held until PREADY is high
+    last_wait_states = 0;
+    while (pready_i !== 1'b1) begin
+      if (pready_i !== 1'b0) $fatal(1, "apb: PREADY unknown at 0x%03h", addr);
+      if (last_wait_states == max_wait_states) begin
+        $fatal(1, "apb: no PREADY after %0d wait states at 0x%03h", max_wait_states, addr);
+      end
+      last_wait_states++;
+      @(negedge clk_i);
+      #1;
     end
     if (pslverr_i !== 1'b0 && pslverr_i !== 1'b1) begin
       $fatal(1, "apb: PSLVERR unknown at 0x%03h", addr);

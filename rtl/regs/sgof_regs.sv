@@ -42,29 +42,52 @@ module sgof_regs
   localparam logic [31:0] ConfigValue = {5'd0, 11'(MAX_WIDTH), 8'd0, 4'(PYR_LEVELS), 4'(NUM_STAGES)};
 
   // ---------------------------------------------------------------------------
-  // APB access decode
+  // APB phases and request registers
   // ---------------------------------------------------------------------------
+  // Every transfer has one wait state. The setup phase loads the request, the
+  // first access cycle forms PRDATA and PSLVERR in flops, and a write takes
+  // effect in the second access cycle, in which PREADY is high.
+  logic                setup;
+  logic                first_access;
   logic                ready_q;
-  logic                access;
-  logic                write;
-  logic                read;
+  logic [        11:2] request_addr_q;
+  logic                request_write_q;
+  logic [ CtrlClear:0] request_ctrl_q;
   logic [RegAddrW-1:0] offset;
   logic                in_map;
+  logic                write;
 
-  // PREADY is gated with rst_ni so that it falls in the first reset cycle.
+  assign setup        = psel_i && !penable_i;
+  assign first_access = psel_i && penable_i && !ready_q;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
     end else begin
-      ready_q <= 1'b1;
+      ready_q <= first_access;
     end
   end
 
+  // PREADY is gated with rst_ni so that it falls in the first reset cycle,
+  // which a flop with a synchronous reset cannot do.
   assign pready_o = ready_q && rst_ni;
-  assign access   = psel_i && penable_i && pready_o;
-  assign write    = access && pwrite_i;
-  assign read     = psel_i && !pwrite_i;
-  assign offset   = {paddr_i[RegAddrW-1:2], 2'b00};
+
+  // PADDR, PWRITE, PSTRB and PWDATA hold from the setup phase to the end of
+  // the transfer, so the CTRL bits can be taken in the setup phase.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      request_addr_q  <= '0;
+      request_write_q <= 1'b0;
+      request_ctrl_q  <= '0;
+    end else if (setup) begin
+      request_addr_q  <= paddr_i[11:2];
+      request_write_q <= pwrite_i;
+      request_ctrl_q  <= pstrb_i[0] ? pwdata_i[CtrlClear:0] : '0;
+    end
+  end
+
+  assign offset = {request_addr_q[RegAddrW-1:2], 2'b00};
+  assign write  = ready_q && request_write_q;
 
   always_comb begin
     case (offset)
@@ -72,34 +95,9 @@ module sgof_regs
           RegCplAddr, RegCplCycles, RegCplPop, RegPrevBase, RegPrevStride, RegNewBase,
           RegNewStride, RegPrevPyrBase, RegNewPyrBase, RegFlowBase, RegFlowStride, RegWorkBase,
           RegSize, RegAlpha2, RegIters, RegTag:
-      in_map = (paddr_i[11:RegAddrW] == '0);
+      in_map = (request_addr_q[11:RegAddrW] == '0);
       default: in_map = 1'b0;
     endcase
-  end
-
-  // Response decode, taken in the setup phase. PADDR, PWRITE, PSTRB and PWDATA
-  // hold through the access phase, so PRDATA and PSLVERR can come from these
-  // registers and no path runs from an APB input to an APB output.
-  logic                setup;
-  logic                resp_in_map_q;
-  logic                resp_read_q;
-  logic                resp_push_q;
-  logic [RegAddrW-1:0] resp_offset_q;
-
-  assign setup = psel_i && !penable_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      resp_in_map_q <= 1'b0;
-      resp_read_q   <= 1'b0;
-      resp_push_q   <= 1'b0;
-      resp_offset_q <= '0;
-    end else if (setup) begin
-      resp_in_map_q <= in_map;
-      resp_read_q   <= !pwrite_i;
-      resp_push_q   <= pwrite_i && in_map && (offset == RegCtrl) && pstrb_i[0] && pwdata_i[CtrlPush];
-      resp_offset_q <= offset;
-    end
   end
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] old_value, input logic [31:0] new_value,
@@ -197,16 +195,39 @@ module sgof_regs
   end
 
   // ---------------------------------------------------------------------------
+  // Sequencer reports
+  // ---------------------------------------------------------------------------
+  logic fail_in_q;
+  logic record_valid_q;
+  cpl_t record_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_in_q      <= 1'b0;
+      record_valid_q <= 1'b0;
+      record_q       <= '0;
+    end else begin
+      fail_in_q      <= job.fail;
+      record_valid_q <= job.cpl_valid;
+      record_q       <= job.cpl;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Commands and failure hold
   // ---------------------------------------------------------------------------
   logic ctrl_write;
   logic push_request;
   logic abort_request;
   logic clear_request;
+  logic start_q;
+  logic start_d;
+  logic active_q;
   logic job_active;
   logic abort_accept;
   logic fail_latch;
   logic hold_q;
+  logic hold_d;
   logic clear_pending_q;
   logic clear_now;
   logic hold_for_push;
@@ -215,15 +236,15 @@ module sgof_regs
   logic push_refused_hold;
   logic push_refused_full;
 
-  assign ctrl_write        = write_to(RegCtrl) && pstrb_i[0];
-  assign push_request      = ctrl_write && pwdata_i[CtrlPush];
-  assign abort_request     = ctrl_write && pwdata_i[CtrlAbort];
-  assign clear_request     = ctrl_write && pwdata_i[CtrlClear];
+  assign ctrl_write        = write_to(RegCtrl);
+  assign push_request      = ctrl_write && request_ctrl_q[CtrlPush];
+  assign abort_request     = ctrl_write && request_ctrl_q[CtrlAbort];
+  assign clear_request     = ctrl_write && request_ctrl_q[CtrlClear];
 
-  // The take cycle already belongs to the job.
-  assign job_active        = job.busy || job.take;
+  // The start cycle already belongs to the job, the record cycle no longer.
+  assign job_active        = (active_q && !record_valid_q) || start_q;
   assign abort_accept      = abort_request && job_active;
-  assign fail_latch        = abort_accept || job.fail;
+  assign fail_latch        = abort_accept || fail_in_q;
 
   // CLEAR acts before ABORT and PUSH of the same write. While the failed job is
   // still active the clear is parked until its completion record is written.
@@ -231,21 +252,21 @@ module sgof_regs
   assign hold_for_push     = (hold_q && !clear_now) || fail_latch;
 
   assign push_refused_hold = push_request && hold_for_push;
-  assign push_refused_full = push_request && !hold_for_push && queue_full && !job.take;
+  assign push_refused_full = push_request && !hold_for_push && queue_full && !start_q;
   assign push_accept       = push_request && !push_refused_hold && !push_refused_full;
+
+  assign hold_d            = fail_latch || (hold_q && !clear_now && !(clear_pending_q && record_valid_q));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       hold_q          <= 1'b0;
       clear_pending_q <= 1'b0;
+      active_q        <= 1'b0;
     end else begin
-      if (fail_latch) begin
-        hold_q <= 1'b1;
-      end else if (clear_now || (clear_pending_q && job.cpl_valid)) begin
-        hold_q <= 1'b0;
-      end
+      hold_q   <= hold_d;
+      active_q <= job_active;
 
-      if (job.cpl_valid) begin
+      if (record_valid_q) begin
         clear_pending_q <= 1'b0;
       end else if (clear_request && hold_q && job_active) begin
         clear_pending_q <= 1'b1;
@@ -253,32 +274,39 @@ module sgof_regs
     end
   end
 
-  assign job.abort_req = abort_accept;
-
   // ---------------------------------------------------------------------------
   // Descriptor queue and shadow
   // ---------------------------------------------------------------------------
-  desc_t                   queue_q      [QueueDepth];
+  desc_t                   queue_q       [QueueDepth];
   logic  [  QueuePtrW-1:0] queue_wr_ptr;
   logic  [  QueuePtrW-1:0] queue_rd_ptr;
   logic  [QueueCountW-1:0] queue_count;
+  logic  [QueueCountW-1:0] queue_count_d;
   desc_t                   shadow_q;
 
-  assign queue_full = (queue_count == QueueCountW'(QueueDepth));
+  assign queue_full    = (queue_count == QueueCountW'(QueueDepth));
+  assign queue_count_d = fail_latch ? '0 :
+      queue_count + QueueCountW'(push_accept) - QueueCountW'(start_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || fail_latch) begin
       queue_wr_ptr <= '0;
       queue_rd_ptr <= '0;
-      queue_count  <= '0;
     end else begin
       if (push_accept) begin
         queue_wr_ptr <= queue_wr_ptr + 1'b1;
       end
-      if (job.take) begin
+      if (start_q) begin
         queue_rd_ptr <= queue_rd_ptr + 1'b1;
       end
-      queue_count <= queue_count + QueueCountW'(push_accept) - QueueCountW'(job.take);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      queue_count <= '0;
+    end else begin
+      queue_count <= queue_count_d;
     end
   end
 
@@ -291,22 +319,45 @@ module sgof_regs
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       shadow_q <= '0;
-    end else if (job.take) begin
+    end else if (start_q) begin
       shadow_q <= queue_q[queue_rd_ptr];
     end
   end
 
-  assign job.desc = shadow_q;
-
   // ---------------------------------------------------------------------------
   // Completion FIFO
   // ---------------------------------------------------------------------------
+  logic                 aborted_q;
+  logic                 failed_q;
+  cpl_t                 record;
   logic                 cpl_pop;
   logic                 cpl_valid;
   logic                 cpl_ready;
   cpl_t                 cpl_head;
   cpl_t                 cpl_shown;
   logic [CplCountW-1:0] cpl_count;
+  logic [CplCountW-1:0] cpl_count_d;
+
+  // The sequencer sees an abort two cycles after it is accepted here, so it
+  // may already have ended the job or met an error first. An abort accepted
+  // while the job is active and not yet failed sets the result here instead.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      aborted_q <= 1'b0;
+      failed_q  <= 1'b0;
+    end else begin
+      aborted_q <= (aborted_q && !start_q) || (abort_accept && !(failed_q && !start_q));
+      failed_q  <= (failed_q && !start_q) || fail_latch;
+    end
+  end
+
+  always_comb begin
+    record = record_q;
+    if (aborted_q) begin
+      record.result    = ResAborted;
+      record.fail_addr = '0;
+    end
+  end
 
   assign cpl_pop   = write_to(RegCplPop);
   assign cpl_shown = cpl_valid ? cpl_head : '0;
@@ -318,16 +369,40 @@ module sgof_regs
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (1'b0),
-      .in_valid_i (job.cpl_valid),
+      .in_valid_i (record_valid_q),
       .in_ready_o (cpl_ready),
-      .in_data_i  (job.cpl),
+      .in_data_i  (record),
       .out_valid_o(cpl_valid),
       .out_ready_i(cpl_pop),
       .out_data_o (cpl_head),
       .count_o    (cpl_count)
   );
 
-  assign job.avail = (queue_count != '0) && cpl_ready && !hold_q && !job.busy;
+  assign cpl_count_d = cpl_count + CplCountW'(record_valid_q) - CplCountW'(cpl_pop && cpl_valid);
+
+  // ---------------------------------------------------------------------------
+  // Job start
+  // ---------------------------------------------------------------------------
+  // The start is decided a cycle ahead from the next state of the queue, the
+  // completion FIFO and the hold, so that it leaves for the sequencer from a
+  // flop and a push in the start cycle can be answered from flops.
+  logic abort_q;
+
+  assign start_d = !job_active && (queue_count_d != '0) && (cpl_count_d != CplCountW'(CplDepth)) && !hold_d;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      abort_q <= 1'b0;
+    end else begin
+      start_q <= start_d;
+      abort_q <= abort_accept;
+    end
+  end
+
+  assign job.start     = start_q;
+  assign job.desc      = shadow_q;
+  assign job.abort_req = abort_q;
 
   // ---------------------------------------------------------------------------
   // Sticky flags and interrupts
@@ -345,8 +420,8 @@ module sgof_regs
     sticky_set[StickyHoldPush]  = push_refused_hold;
 
     irq_set                     = '0;
-    if (job.cpl_valid) begin
-      case (job.cpl.result)
+    if (record_valid_q) begin
+      case (record.result)
         ResDone:    irq_set[IrqDone] = 1'b1;
         ResAborted: irq_set[IrqAbort] = 1'b1;
         ResInvalid, ResBusErr, ResWinErr: irq_set[IrqError] = 1'b1;
@@ -379,16 +454,51 @@ module sgof_regs
   assign irq_o = irq_q;
 
   // ---------------------------------------------------------------------------
+  // Push response
+  // ---------------------------------------------------------------------------
+  // A push acts in the second access cycle, but PSLVERR is formed in the
+  // first, from the next state of the hold, the queue and the start. The
+  // failure and completion reports of that cycle enter unregistered and come
+  // last, the completion selecting between the two outcomes formed for it.
+  logic ahead_ctrl;
+  logic ahead_push;
+  logic ahead_abort;
+  logic ahead_clear;
+  logic ahead_full;
+  logic error_in_job;
+  logic error_after_record;
+  logic error_ahead;
+
+  function automatic logic push_refused(input logic active);
+    logic clear_first;
+    logic hold_kept;
+    clear_first = ahead_clear && hold_d && !active;
+    hold_kept   = (hold_d && !clear_first) || (ahead_abort && active);
+    return ahead_push && (hold_kept || ahead_full);
+  endfunction
+
+  assign ahead_ctrl         = request_write_q && in_map && (offset == RegCtrl);
+  assign ahead_push         = ahead_ctrl && request_ctrl_q[CtrlPush];
+  assign ahead_abort        = ahead_ctrl && request_ctrl_q[CtrlAbort];
+  assign ahead_clear        = ahead_ctrl && request_ctrl_q[CtrlClear];
+  assign ahead_full         = (queue_count_d == QueueCountW'(QueueDepth)) && !start_d;
+  assign error_in_job       = !in_map || push_refused(job_active || start_d);
+  assign error_after_record = !in_map || push_refused(start_d);
+  assign error_ahead        = (job.cpl_valid ? error_after_record : error_in_job) || (ahead_push && job.fail);
+
+  // ---------------------------------------------------------------------------
   // Read data and error
   // ---------------------------------------------------------------------------
   logic [31:0] status_value;
   logic [31:0] read_value;
+  logic [31:0] prdata_q;
+  logic        pslverr_q;
 
   assign status_value = {24'd0, cpl_count, queue_count, hold_q, job_active};
 
   always_comb begin
     read_value = '0;
-    case (resp_offset_q)
+    case (offset)
       RegId:          read_value = IdValue;
       RegConfig:      read_value = ConfigValue;
       RegStatus:      read_value = status_value;
@@ -415,7 +525,17 @@ module sgof_regs
     endcase
   end
 
-  assign prdata_o  = (read && resp_read_q && resp_in_map_q) ? read_value : '0;
-  assign pslverr_o = access && (!resp_in_map_q || (resp_push_q && (hold_for_push || (queue_full && !job.take))));
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prdata_q  <= '0;
+      pslverr_q <= 1'b0;
+    end else begin
+      prdata_q  <= (first_access && !request_write_q && in_map) ? read_value : '0;
+      pslverr_q <= first_access && error_ahead;
+    end
+  end
+
+  assign prdata_o  = prdata_q;
+  assign pslverr_o = pslverr_q;
 
 endmodule

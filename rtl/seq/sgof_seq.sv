@@ -39,7 +39,6 @@ module sgof_seq
 
   typedef enum logic [3:0] {
     SeqIdle,
-    SeqLoad,
     SeqGeom,
     SeqInvalid,
     SeqSetup,
@@ -64,7 +63,7 @@ module sgof_seq
 
   seq_state_e                            state_q;
   seq_state_e                            state_d;
-  logic                                  take;
+  seq_state_e                            state_next;
   logic                                  busy;
   logic                                  failed_q;
   logic                                  failed_d;
@@ -78,21 +77,24 @@ module sgof_seq
   // ---------------------------------------------------------------------------
   // Input registers
   // ---------------------------------------------------------------------------
-  // The shadow descriptor changes only at a take, and the DMA idle level can
-  // wait a cycle. The job handshake (avail, abort_req, take) and the DMA error
-  // report stay unregistered, because the job interface reports a failure in
-  // the cycle of the error and lets an abort win only over an error of the
-  // same cycle.
+  // The abort and the DMA error report are not registered here, because a
+  // failure must raise stop one cycle after the error report to keep the
+  // quiet window of the interface datasheet. They reach only stop, the
+  // failure report, the command valids, the pass start and the failure
+  // registers below.
   desc_t                                 desc_q;
   logic                                  idle_q;
+  logic                                  start_in_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      desc_q <= '0;
-      idle_q <= 1'b0;
+      desc_q     <= '0;
+      idle_q     <= 1'b0;
+      start_in_q <= 1'b0;
     end else begin
-      desc_q <= job.desc;
-      idle_q <= dma_ctl.idle;
+      desc_q     <= job.desc;
+      idle_q     <= dma_ctl.idle;
+      start_in_q <= job.start;
     end
   end
 
@@ -353,22 +355,49 @@ module sgof_seq
   // ---------------------------------------------------------------------------
   // Failure detection
   // ---------------------------------------------------------------------------
-  logic abort_now;
-  logic error_now;
-  logic invalid_now;
+  logic                 open_to_fail;
+  logic                 abort_now;
+  logic                 error_now;
+  logic                 fail_now;
+  logic                 fail_taken_q;
+  logic                 abort_taken_q;
+  dma_err_e             err_kind_q;
+  logic     [AddrW-1:0] err_addr_q;
 
-  assign abort_now = job.abort_req && (take || !failed_q);
-  assign error_now = dma_ctl.err_valid && busy && !failed_q && !job.abort_req;
-  assign invalid_now = (state_q == SeqInvalid) && !job.abort_req;
+  // The register unit may send an abort after this unit has completed the
+  // job, which is then ignored. The register unit sets the result itself.
+  // The schedule turns to the drain a cycle after a failure, so the job
+  // stays busy in that cycle whatever state it has reached.
+  assign busy         = ((state_q != SeqIdle) && (state_q != SeqComplete)) || fail_taken_q;
+  assign open_to_fail = busy && !failed_q && !fail_taken_q;
+  assign abort_now    = job.abort_req && (start_in_q || open_to_fail);
+  assign error_now    = dma_ctl.err_valid && open_to_fail;
+  assign fail_now     = abort_now || error_now;
+
+  // The schedule, the result and the failing address follow a failure a
+  // cycle later from these registers, which load every cycle to keep the
+  // inputs off a wide enable. Stop, the failure report, the commands and the
+  // pass start follow it at once.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fail_taken_q  <= 1'b0;
+      abort_taken_q <= 1'b0;
+      err_kind_q    <= DmaErrNone;
+      err_addr_q    <= '0;
+    end else begin
+      fail_taken_q  <= fail_now;
+      abort_taken_q <= abort_now;
+      err_kind_q    <= dma_ctl.err_kind;
+      err_addr_q    <= dma_ctl.err_addr;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Job control
   // ---------------------------------------------------------------------------
-  assign take = (state_q == SeqIdle) && job.avail;
-  assign busy = (state_q != SeqIdle) && (state_q != SeqComplete);
-
-  // Next state of the schedule. The flops below load it, and the output
-  // decodes are loaded from it as well.
+  // Next state. The schedule is formed first and kept in state_next for the
+  // output decodes, and a failure taken in the cycle before turns it to the
+  // drain.
   always_comb begin
     state_d      = state_q;
     failed_d     = failed_q;
@@ -380,57 +409,73 @@ module sgof_seq
     remaining_d  = remaining_q;
     iter_base_d  = iter_base_q;
     cfg_d        = cfg_q;
-    geom_start_d = (state_q == SeqLoad);
+    geom_start_d = (state_q == SeqIdle) && start_in_q;
     start_d      = 1'b0;
     cmd_valid_d  = cmd_valid_q & ~cmd_ready;
     done_wait_d  = done_wait_q & ~cmd_done;
 
-    // Starts at two so that the count includes the start and the
-    // completion cycle.
-    if (take) begin
-      cycles_d = CycleW'(2'd2);
+    // Starts at four, because the job counts from the start cycle of the
+    // register unit, one cycle before this one, to the completion cycle there,
+    // one cycle after the record leaves here.
+    if (start_in_q) begin
+      cycles_d = CycleW'(3'd4);
     end else if (state_q != SeqIdle) begin
       cycles_d = cycles_q + 1'b1;
     end
 
-    // A failure overrides the schedule, and no pass is launched after it
-    // The DMA refuses commands under stop, so a command not yet taken is
-    // withdrawn rather than held.
-    if (abort_now) begin
-      state_d     = SeqStop;
-      failed_d    = 1'b1;
-      result_d    = ResAborted;
-      fail_addr_d = '0;
-      cmd_valid_d = '0;
-    end else if (error_now) begin
-      state_d     = SeqStop;
-      failed_d    = 1'b1;
-      result_d    = (dma_ctl.err_kind == DmaErrWindow) ? ResWinErr : ResBusErr;
-      fail_addr_d = dma_ctl.err_addr;
-      cmd_valid_d = '0;
-    end else begin
-      case (state_q)
-        SeqIdle: begin
-          if (take) begin
-            state_d     = SeqLoad;
-            failed_d    = 1'b0;
-            result_d    = ResDone;
-            fail_addr_d = '0;
+    // Schedule. The descriptor register takes the new shadow copy in the
+    // start cycle, so the check starts in the next one.
+    case (state_q)
+      SeqIdle: begin
+        if (start_in_q) begin
+          state_d     = SeqGeom;
+          failed_d    = 1'b0;
+          result_d    = ResDone;
+          fail_addr_d = '0;
+        end
+      end
+
+      SeqGeom: begin
+        if (geom_done && !geom_start_q) begin
+          if (!geom_valid) begin
+            state_d = SeqInvalid;
+          end else if (PYR_LEVELS > 1) begin
+            state_d = SeqSetup;
+            kind_d  = PassPyr;
+            level_d = '0;
+          end else if (desc_q.pyr_only) begin
+            state_d = SeqComplete;
+          end else begin
+            state_d     = SeqSetup;
+            kind_d      = PassFirst;
+            level_d     = LevelW'(TopLevel);
+            remaining_d = desc_q.iters[TopLevel];
+            iter_base_d = '0;
           end
         end
+      end
 
-        // The descriptor register takes the new shadow copy
-        SeqLoad: state_d = SeqGeom;
+      SeqInvalid: begin
+        state_d  = SeqComplete;
+        failed_d = 1'b1;
+        result_d = ResInvalid;
+      end
 
-        SeqGeom: begin
-          if (geom_done && !geom_start_q) begin
-            if (!geom_valid) begin
-              state_d = SeqInvalid;
-            end else if (PYR_LEVELS > 1) begin
-              state_d = SeqSetup;
-              kind_d  = PassPyr;
-              level_d = '0;
-            end else if (desc_q.pyr_only) begin
+      SeqSetup: state_d = SeqWindow;
+
+      SeqWindow: begin
+        state_d     = SeqRun;
+        start_d     = 1'b1;
+        cfg_d       = cfg_next;
+        cmd_valid_d = used_q;
+        done_wait_d = used_q & DoneMask;
+      end
+
+      SeqRun: begin
+        if (pass_end) begin
+          cfg_d.kind = PassNone;
+          if (kind_q == PassPyr) begin
+            if (desc_q.pyr_only) begin
               state_d = SeqComplete;
             end else begin
               state_d     = SeqSetup;
@@ -439,81 +484,71 @@ module sgof_seq
               remaining_d = desc_q.iters[TopLevel];
               iter_base_d = '0;
             end
+          end else if (!last_pass) begin
+            state_d     = SeqSetup;
+            kind_d      = PassLater;
+            remaining_d = remaining_q - IterW'(NUM_STAGES);
+            iter_base_d = iter_base_q + IterW'(NUM_STAGES);
+          end else if (level_q == '0) begin
+            state_d = SeqComplete;
+          end else begin
+            state_d     = SeqSetup;
+            kind_d      = PassFirst;
+            level_d     = level_q - 1'b1;
+            remaining_d = desc_q.iters[level_q-1'b1];
+            iter_base_d = '0;
           end
         end
+      end
 
-        SeqInvalid: begin
-          state_d  = SeqComplete;
-          failed_d = 1'b1;
-          result_d = ResInvalid;
+      // A burst issued in the cycle before stop may not show in idle yet,
+      // and idle is registered, so it is sampled from the third stop cycle
+      // on.
+      SeqStop:   state_d = SeqSettle;
+      SeqSettle: state_d = SeqDrain;
+
+      // The datapath still holds beats during the drain, so the pass
+      // kind and its routing stay until the flush has cleared them.
+      SeqDrain: begin
+        if (idle_q) begin
+          state_d = SeqFlush;
         end
+      end
 
-        SeqSetup: state_d = SeqWindow;
+      SeqFlush: begin
+        state_d    = SeqComplete;
+        cfg_d.kind = PassNone;
+      end
 
-        SeqWindow: begin
-          state_d     = SeqRun;
-          start_d     = 1'b1;
-          cfg_d       = cfg_next;
-          cmd_valid_d = used_q;
-          done_wait_d = used_q & DoneMask;
-        end
+      SeqComplete: begin
+        state_d = SeqIdle;
+        kind_d  = PassNone;
+      end
 
-        SeqRun: begin
-          if (pass_end) begin
-            cfg_d.kind = PassNone;
-            if (kind_q == PassPyr) begin
-              if (desc_q.pyr_only) begin
-                state_d = SeqComplete;
-              end else begin
-                state_d     = SeqSetup;
-                kind_d      = PassFirst;
-                level_d     = LevelW'(TopLevel);
-                remaining_d = desc_q.iters[TopLevel];
-                iter_base_d = '0;
-              end
-            end else if (!last_pass) begin
-              state_d     = SeqSetup;
-              kind_d      = PassLater;
-              remaining_d = remaining_q - IterW'(NUM_STAGES);
-              iter_base_d = iter_base_q + IterW'(NUM_STAGES);
-            end else if (level_q == '0) begin
-              state_d = SeqComplete;
-            end else begin
-              state_d     = SeqSetup;
-              kind_d      = PassFirst;
-              level_d     = level_q - 1'b1;
-              remaining_d = desc_q.iters[level_q-1'b1];
-              iter_base_d = '0;
-            end
-          end
-        end
+      default: state_d = SeqIdle;
+    endcase
+    state_next = state_d;
 
-        // A burst issued in the cycle before stop may not show in idle yet,
-        // and idle is registered, so it is sampled from the third stop cycle
-        // on.
-        SeqStop:   state_d = SeqSettle;
-        SeqSettle: state_d = SeqDrain;
+    if (fail_taken_q) begin
+      state_d  = SeqStop;
+      failed_d = 1'b1;
+      if (abort_taken_q) begin
+        result_d    = ResAborted;
+        fail_addr_d = '0;
+      end else begin
+        result_d    = (err_kind_q == DmaErrWindow) ? ResWinErr : ResBusErr;
+        fail_addr_d = err_addr_q;
+      end
+    end
 
-        // The datapath still holds beats during the drain, so the pass
-        // kind and its routing stay until the flush has cleared them.
-        SeqDrain: begin
-          if (idle_q) begin
-            state_d = SeqFlush;
-          end
-        end
-
-        SeqFlush: begin
-          state_d    = SeqComplete;
-          cfg_d.kind = PassNone;
-        end
-
-        SeqComplete: begin
-          state_d = SeqIdle;
-          kind_d  = PassNone;
-        end
-
-        default: state_d = SeqIdle;
-      endcase
+    // No pass is launched after a failure. The DMA refuses commands under
+    // stop, so a command not yet taken is withdrawn rather than held. The
+    // pass configuration changes only between passes, when no beat is left
+    // in the datapath, so it may take its next value in a failure cycle. The
+    // schedule registers are set again at the next job.
+    if (fail_now || fail_taken_q) begin
+      start_d     = 1'b0;
+      cmd_valid_d = '0;
     end
   end
 
@@ -555,30 +590,30 @@ module sgof_seq
   // Outputs
   // ---------------------------------------------------------------------------
   // The state decodes leave from flops loaded from the next state, so they
-  // keep the cycle of the decode
-  logic busy_q;
+  // keep the cycle of the decode. The record leaves a cycle after the
+  // complete state instead, because a failure in the cycle that enters it
+  // turns the job to the drain, and it must not wait on the failure inputs.
+  logic fail_q;
   logic cpl_valid_q;
   logic flush_q;
   logic stop_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      busy_q      <= 1'b0;
+      fail_q      <= 1'b0;
       cpl_valid_q <= 1'b0;
       flush_q     <= 1'b0;
       stop_q      <= 1'b0;
     end else begin
-      busy_q      <= (state_d != SeqIdle) && (state_d != SeqComplete);
-      cpl_valid_q <= (state_d == SeqComplete);
-      flush_q     <= (state_d == SeqFlush);
-      stop_q      <= (state_d == SeqStop) || (state_d == SeqSettle) || (state_d == SeqDrain)
-          || (state_d == SeqFlush);
+      fail_q <= error_now || (state_next == SeqInvalid);
+      cpl_valid_q <= (state_q == SeqComplete) && !fail_taken_q;
+      flush_q <= (state_next == SeqFlush);
+      stop_q      <= fail_now || fail_taken_q || (state_next == SeqStop) || (state_next == SeqSettle)
+          || (state_next == SeqDrain) || (state_next == SeqFlush);
     end
   end
 
-  assign job.take          = take;
-  assign job.busy          = busy_q;
-  assign job.fail          = error_now || invalid_now;
+  assign job.fail          = fail_q;
   assign job.cpl_valid     = cpl_valid_q;
   assign job.cpl.tag       = desc_q.tag;
   assign job.cpl.result    = result_q;

@@ -9,8 +9,14 @@ module sgof_seq_chk
 ) (
     input logic                  clk_i,
     input logic                  rst_ni,
-    input logic                  take,
+    input logic                  job_start,
+    input logic                  idle_state,
+    input logic                  completing,
+    input logic                  fail_taken,
     input logic                  busy,
+    input logic                  abort,
+    input logic                  failed,
+    input logic                  err_valid,
     input logic                  fail,
     input logic                  cpl_valid,
     input logic                  start,
@@ -34,27 +40,50 @@ module sgof_seq_chk
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       job_open_q <= 1'b0;
-    end else if (take) begin
+    end else if (job_start) begin
       job_open_q <= 1'b1;
     end else if (cpl_valid) begin
       job_open_q <= 1'b0;
     end
   end
 
-  a_take_when_closed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) take |-> !job_open_q && !busy);
+  // The register unit starts a job only after it has taken the record of the
+  // last one, which is two cycles after the record leaves here.
+  a_start_when_closed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |-> !job_open_q && idle_state);
+
+  a_start_after_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid |=> !job_start [* 2]);
 
   a_one_completion :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid |-> job_open_q && !take);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid |-> job_open_q && !job_start);
 
+  a_busy_after_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start |=> busy);
+
+  // The record leaves in the cycle after the complete state
   a_busy_while_open :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_open_q && !cpl_valid |-> busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_open_q && !cpl_valid |-> busy || completing);
+
+  a_record_after_complete :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) completing && !fail_taken |=> cpl_valid);
 
   a_not_busy_at_completion :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid |-> !busy);
 
   a_fail_while_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fail |-> busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fail |-> job_open_q && !cpl_valid);
+
+  // A failure raises stop in the next cycle, because the quiet window of the
+  // interface datasheet leaves no cycle for an input register.
+  a_error_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid && busy && !failed |=> stop && fail);
+
+  a_abort_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort && (job_start || (busy && !failed)) |=> stop);
+
+  a_late_abort_ignored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort && !job_start && !busy |=> !stop);
 
   // ---------------------------------------------------------------------------
   // Passes
@@ -130,8 +159,14 @@ endmodule
 bind sgof_seq sgof_seq_chk u_sgof_seq_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .take       (take),
+    .job_start  (start_in_q),
+    .idle_state (state_q == SeqIdle),
+    .completing (state_q == SeqComplete),
+    .fail_taken (fail_taken_q),
     .busy       (busy),
+    .abort      (job.abort_req),
+    .failed     (failed_q || fail_taken_q),
+    .err_valid  (dma_ctl.err_valid),
     .fail       (job.fail),
     .cpl_valid  (job.cpl_valid),
     .start      (pass.start),

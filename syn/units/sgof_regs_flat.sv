@@ -25,11 +25,9 @@ module sgof_regs_flat
     output logic        pslverr_o,
 
     // Job port
-    output logic  job_avail_o,
+    output logic  job_start_o,
     output desc_t job_desc_o,
     output logic  job_abort_req_o,
-    input  logic  job_take_i,
-    input  logic  job_busy_i,
     input  logic  job_fail_i,
     input  logic  job_cpl_valid_i,
     input  cpl_t  job_cpl_i,
@@ -39,11 +37,9 @@ module sgof_regs_flat
 
   sgof_job_if job ();
 
-  assign job_avail_o     = job.avail;
+  assign job_start_o     = job.start;
   assign job_desc_o      = job.desc;
   assign job_abort_req_o = job.abort_req;
-  assign job.take        = job_take_i;
-  assign job.busy        = job_busy_i;
   assign job.fail        = job_fail_i;
   assign job.cpl_valid   = job_cpl_valid_i;
   assign job.cpl         = job_cpl_i;

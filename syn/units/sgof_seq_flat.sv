@@ -13,11 +13,9 @@ module sgof_seq_flat
     input logic rst_ni,
 
     // Job port
-    input  logic  job_avail_i,
+    input  logic  job_start_i,
     input  desc_t job_desc_i,
     input  logic  job_abort_req_i,
-    output logic  job_take_o,
-    output logic  job_busy_o,
     output logic  job_fail_o,
     output logic  job_cpl_valid_o,
     output cpl_t  job_cpl_o,
@@ -72,11 +70,9 @@ module sgof_seq_flat
   sgof_dma_cmd_if fill_cmd ();
 
   // Job port
-  assign job.avail         = job_avail_i;
+  assign job.start         = job_start_i;
   assign job.desc          = job_desc_i;
   assign job.abort_req     = job_abort_req_i;
-  assign job_take_o        = job.take;
-  assign job_busy_o        = job.busy;
   assign job_fail_o        = job.fail;
   assign job_cpl_valid_o   = job.cpl_valid;
   assign job_cpl_o         = job.cpl;

@@ -215,9 +215,15 @@ module sgof_ctrl_tb
         (is_new ? longint'(d.new_pyr_base) : longint'(d.prev_pyr_base)) + pyr_off(
             d, level
         ),
-        r16(2 * lw(d, level)),
-        lw(d, level),
-        lh(d, level),
+        r16(
+            2 * lw(d, level)
+        ),
+        lw(
+            d, level
+        ),
+        lh(
+            d, level
+        ),
         Elem2
     );
   endfunction
@@ -346,7 +352,11 @@ module sgof_ctrl_tb
   // Monitor
   // ===========================================================================
   // tb_queue mirrors the descriptor queue: pushes the design accepted, popped
-  // at every take and emptied at every failure latch.
+  // at every start and emptied at every failure latch. Job events are taken
+  // in the cycles the interface datasheet gives them: the start and the
+  // record where the register unit takes them, an abort in its write cycle
+  // and an error two cycles after the DMA reports it, when the register unit
+  // latches it.
   desc_t             tb_queue        [$];
   cpl_t              cpl_log         [$];
   exp_pass_t         exp_q           [$];
@@ -354,6 +364,7 @@ module sgof_ctrl_tb
   bit                job_open;
   longint            take_cyc;
   longint            cpl_cyc;
+  longint            seq_cpl_cyc;
   longint            fail_cyc;
   longint            abort_cyc;
   int                pass_idx;
@@ -372,11 +383,27 @@ module sgof_ctrl_tb
   bit                fail_seen;
   int                flushes;
   bit                stop_idle_seen;
+  bit                stop_seen;
   pass_kind_e        prev_kind;
   bit                last_pass_ready;
 
+  // Reports of the sequencer, two cycles deep, to order them by latch cycle
+  bit                report_seen     [2];
+  bit                report_error    [2];
+  dma_err_e          report_kind     [2];
+  logic       [31:0] report_addr     [2];
+  bit                err_inject_last;
+
   longint            take_log        [$];
   longint            cpl_cycle_log   [$];
+
+  logic              record_valid;
+  cpl_t              record;
+  logic              engine_busy;
+
+  assign record_valid = u_regs.record_valid_q;
+  assign record       = u_regs.record;
+  assign engine_busy  = u_regs.job_active;
 
   initial begin
     hold_done       = 0;
@@ -384,6 +411,7 @@ module sgof_ctrl_tb
     job_open        = 0;
     take_cyc        = -1;
     cpl_cyc         = -1;
+    seq_cpl_cyc     = -1;
     fail_cyc        = -1;
     abort_cyc       = -1;
     total_cmds      = 0;
@@ -391,14 +419,16 @@ module sgof_ctrl_tb
     top_windows     = 0;
     jobs_done       = 0;
     prev_kind       = PassNone;
+    report_seen     = '{0, 0};
+    err_inject_last = 0;
   end
 
   always @(negedge clk) begin
     if (rst_n) begin
       // Job start
-      if (job.take) begin
-        if (job_open) $fatal(1, "take while a job is open");
-        if (tb_queue.size() == 0) $fatal(1, "take with an empty queue");
+      if (job.start) begin
+        if (job_open) $fatal(1, "start while a job is open");
+        if (tb_queue.size() == 0) $fatal(1, "start with an empty queue");
         cur_desc = tb_queue.pop_front();
         take_log.push_back(cyc);
         job_open       = 1;
@@ -410,6 +440,7 @@ module sgof_ctrl_tb
         fail_seen      = 0;
         flushes        = 0;
         stop_idle_seen = 0;
+        stop_seen      = 0;
         exp_result     = desc_valid(cur_desc) ? ResDone : ResInvalid;
         exp_fail_addr  = '0;
         expect_passes(cur_desc, exp_q);
@@ -419,33 +450,45 @@ module sgof_ctrl_tb
       // failure was launched before the failure was seen
       failed_before = failed;
 
-      // Failures, in datasheet order: abort before an error of the same cycle
+      // Failures, in datasheet order: abort before an error of the same
+      // latch cycle. Both are taken here one cycle after their latch.
       if (job.abort_req) begin
         if (!job_open) $fatal(1, "abort pulse with no job");
-        abort_cyc = cyc;
+        abort_cyc = cyc - 1;
         if (!failed) begin
           failed        = 1;
           exp_result    = ResAborted;
           exp_fail_addr = '0;
         end
       end
-      if (err_inject && job.busy && !failed) begin
-        failed        = 1;
-        exp_result    = (err_kind == DmaErrWindow) ? ResWinErr : ResBusErr;
-        exp_fail_addr = err_addr;
-        if (!job.fail) $fatal(1, "no fail pulse in the cycle of the first error");
-      end
-      if (job.fail) begin
-        if (!job_open) $fatal(1, "fail pulse with no job");
-        fail_seen = 1;
-        fail_cyc  = cyc;
+      if (report_seen[1]) begin
+        fail_cyc = cyc - 1;
         if (!failed) begin
-          if (exp_result != ResInvalid) $fatal(1, "fail pulse for a valid descriptor");
-          if (pass_idx != 0 || cmds_in_job != 0) $fatal(1, "invalid job issued traffic");
+          if (report_error[1]) begin
+            exp_result    = (report_kind[1] == DmaErrWindow) ? ResWinErr : ResBusErr;
+            exp_fail_addr = report_addr[1];
+          end else begin
+            if (exp_result != ResInvalid) $fatal(1, "fail pulse for a valid descriptor");
+            if (pass_idx != 0 || cmds_in_job != 0) $fatal(1, "invalid job issued traffic");
+          end
           failed = 1;
         end
       end
-      if (job.fail || job.abort_req) tb_queue.delete();
+      if (report_seen[1] || job.abort_req) tb_queue.delete();
+
+      report_seen[1]  = report_seen[0];
+      report_error[1] = report_error[0];
+      report_kind[1]  = report_kind[0];
+      report_addr[1]  = report_addr[0];
+      report_seen[0]  = job.fail;
+      report_error[0] = err_inject_last;
+      report_kind[0]  = err_kind;
+      report_addr[0]  = err_addr;
+      if (job.fail) begin
+        if (!job_open) $fatal(1, "fail pulse with no job");
+        fail_seen = 1;
+      end
+      err_inject_last = err_inject;
 
       // Pass start
       if (pass.start) begin
@@ -488,6 +531,7 @@ module sgof_ctrl_tb
       end
 
       // Drain and flush
+      if (dma_ctl.stop) stop_seen = 1;
       if (dma_ctl.stop && dma_ctl.idle) stop_idle_seen = 1;
       if (pass.flush) begin
         if (!failed) $fatal(1, "flush in a job that did not fail");
@@ -495,38 +539,55 @@ module sgof_ctrl_tb
         flushes++;
       end
 
-      // Completion record
-      if (job.cpl_valid) begin
+      // Record of the sequencer, a cycle ahead of the register unit
+      if (job.cpl_valid) seq_cpl_cyc = cyc;
+
+      // Completion record as the register unit writes it
+      if (record_valid) begin
         if (!job_open) $fatal(1, "completion with no job");
-        if (job.busy) $fatal(1, "busy in the completion cycle");
-        if (job.cpl.cycles != 32'(cyc - take_cyc + 1)) begin
-          $fatal(1, "cycle count %0d, expected %0d", job.cpl.cycles, cyc - take_cyc + 1);
+        if (engine_busy) $fatal(1, "busy in the completion cycle");
+        if (seq_cpl_cyc != cyc - 1)
+          $fatal(1, "record taken %0d cycles after the sequencer", cyc - seq_cpl_cyc);
+        if (record.cycles != 32'(cyc - take_cyc + 1)) begin
+          $fatal(1, "cycle count %0d, expected %0d", record.cycles, cyc - take_cyc + 1);
         end
-        if (job.cpl.tag != cur_desc.tag) $fatal(1, "tag %h, expected %h", job.cpl.tag, cur_desc.tag);
-        if (job.cpl.result != exp_result) begin
-          $fatal(1, "result %0d, expected %0d", job.cpl.result, exp_result);
+        if (record.tag != cur_desc.tag) $fatal(1, "tag %h, expected %h", record.tag, cur_desc.tag);
+        if (record.result != exp_result) begin
+          $fatal(1, "result %0d, expected %0d", record.result, exp_result);
         end
-        if (job.cpl.fail_addr != exp_fail_addr) $fatal(1, "failing address %h", job.cpl.fail_addr);
+        if (record.fail_addr != exp_fail_addr) $fatal(1, "failing address %h", record.fail_addr);
         unique case (exp_result)
           ResDone: begin
             if (pass_idx != exp_q.size() || pass_open) $fatal(1, "job done after %0d passes", pass_idx);
-            if (flushes != 0) $fatal(1, "flush in a done job");
+            if (flushes != 0 || stop_seen) $fatal(1, "stop or flush in a done job");
           end
           ResInvalid: begin
             if (!fail_seen || cmds_in_job != 0 || pass_idx != 0) $fatal(1, "invalid job ran");
           end
           default: begin
-            if (flushes != 1) $fatal(1, "failed job flushed %0d times", flushes);
+            // An abort that reaches the sequencer in its complete state or later
+            // only sets the result, and the job has run as it would without it.
+            if (!stop_seen) begin
+              if (exp_result != ResAborted || abort_cyc + 2 < seq_cpl_cyc)
+                $fatal(1, "failed job never stopped");
+              if (flushes != 0) $fatal(1, "flush in a job that did not stop");
+              if (desc_valid(
+                      cur_desc
+                  ) ? (pass_idx != exp_q.size() || pass_open) : (pass_idx != 0 || cmds_in_job != 0))
+                $fatal(1, "late abort changed the run of the job");
+            end else if (flushes != 1) begin
+              $fatal(1, "failed job flushed %0d times", flushes);
+            end
           end
         endcase
-        cpl_log.push_back(job.cpl);
+        cpl_log.push_back(record);
         cpl_cycle_log.push_back(cyc);
         cpl_cyc  = cyc;
         job_open = 0;
         jobs_done++;
       end
 
-      if (!job.busy && pass.cfg.kind != PassNone) $fatal(1, "cfg.kind set while not busy");
+      if (!u_seq.busy && pass.cfg.kind != PassNone) $fatal(1, "cfg.kind set while not busy");
       prev_kind = pass.cfg.kind;
     end
 
@@ -543,6 +604,7 @@ module sgof_ctrl_tb
   logic   [31:0] last_rdata;
   logic          last_err;
   longint        last_access;
+  longint        last_sample;
 
   // One driver process performs every transfer, so that the many call sites
   // stay small after Verilator inlines the tasks.
@@ -559,15 +621,17 @@ module sgof_ctrl_tb
     apb_count   = 0;
   end
 
-  // request_at is the cycle of the access phase, or 0 for as soon as possible
+  // request_at is the cycle in which PREADY is high, or 0 for as soon as
+  // possible. A write acts in that cycle, and a read returns the registers
+  // of the cycle before it (last_sample).
   always begin : apb_driver
     wait (apb_request);
     if (request_at == 0) begin
       @(posedge clk);
       #1;
     end else begin
-      if (cyc >= request_at) $fatal(1, "access at cycle %0d requested in cycle %0d", request_at, cyc);
-      while (cyc < request_at - 1) begin
+      if (cyc > request_at - 2) $fatal(1, "access at cycle %0d requested in cycle %0d", request_at, cyc);
+      while (cyc < request_at - 2) begin
         @(posedge clk);
         #1;
       end
@@ -582,7 +646,12 @@ module sgof_ctrl_tb
     #1;
     penable = 1'b1;
     @(negedge clk);
-    if (!pready) $fatal(1, "PREADY low in the access phase");
+    if (pready) $fatal(1, "PREADY high in the first access cycle");
+    last_sample = cyc;
+    @(posedge clk);
+    #1;
+    @(negedge clk);
+    if (!pready) $fatal(1, "PREADY low in the second access cycle");
     last_rdata  = prdata;
     last_err    = pslverr;
     last_access = cyc;
@@ -703,7 +772,7 @@ module sgof_ctrl_tb
   endtask
 
   task automatic wait_quiet();
-    while (job_open || tb_queue.size() != 0 || job.busy) begin
+    while (job_open || tb_queue.size() != 0 || engine_busy) begin
       @(posedge clk);
     end
     #1;
@@ -792,7 +861,7 @@ module sgof_ctrl_tb
   // Let every queued job finish, popping records so none waits for room
   task automatic finish_jobs();
     hold_last_pass = 0;
-    while (job_open || tb_queue.size() != 0 || job.busy) begin
+    while (job_open || tb_queue.size() != 0 || engine_busy) begin
       pop_record();
     end
     drain_records();
@@ -854,7 +923,7 @@ module sgof_ctrl_tb
     desc_t d;
 
     // Access whose setup phase is the first cycle after reset
-    apb_xfer(0, 12'h000, '0, '0, cyc + 1);
+    apb_xfer(0, 12'h000, '0, '0, cyc + 2);
     if (last_err || last_rdata != IdValue) $fatal(1, "first read after reset: %h", last_rdata);
 
     // Reset values
@@ -989,7 +1058,7 @@ module sgof_ctrl_tb
     int     first_take;
     bit     err;
     int     hits = 0;
-    for (int k = 0; k <= 6; k++) begin
+    for (int k = 1; k <= 7; k++) begin
       run_to_last_pass(d);
       for (int i = 0; i < 4; i++) push(d);
       extra     = d;
@@ -1093,14 +1162,14 @@ module sgof_ctrl_tb
         wait_job_end();
         offset = cpl_cyc - err_at;
       end else begin
-        apb_xfer(0, 12'h00C, '0, '0, err_at + offset + k);
+        apb_xfer(0, 12'h00C, '0, '0, err_at + offset + k + 1);
         status = last_rdata;
         wait_job_end();
         if (err_at + offset != cpl_cyc) $fatal(1, "drain length changed between runs");
-        if (last_access == cpl_cyc) hit_cpl++;
-        if (last_access == cpl_cyc + 1) hit_after++;
-        if (status[1] != (last_access <= cpl_cyc)) begin
-          $fatal(1, "HOLD %0d at %0d, record at %0d", status[1], last_access, cpl_cyc);
+        if (last_sample == cpl_cyc) hit_cpl++;
+        if (last_sample == cpl_cyc + 1) hit_after++;
+        if (status[1] != (last_sample <= cpl_cyc)) begin
+          $fatal(1, "HOLD %0d read at %0d, record at %0d", status[1], last_sample, cpl_cyc);
         end
       end
       status_check(status_word(0, 0, 0, 1));
@@ -1134,7 +1203,7 @@ module sgof_ctrl_tb
     int     hit_busy = 0;
     int     hit_cpl = 0;
     int     hit_after = 0;
-    for (int k = 0; k <= 6; k++) begin
+    for (int k = 1; k <= 7; k++) begin
       run_to_last_pass(d);
       release_dones(done_at);
       apb_xfer(1, 12'h008, 32'h2, 4'hF, done_at + k);
@@ -1185,25 +1254,33 @@ module sgof_ctrl_tb
     expect_last_result(ResWinErr);
     clear_hold();
 
-    // Abort and error in the same cycle
-    push(d);
-    wait_pass(2);
-    at = cyc + 3;
-    fork
-      apb_xfer(1, 12'h008, 32'h2, 4'hF, at);
-      begin
-        while (cyc < at) begin
-          @(posedge clk);
-          #1;
+    // Abort and error latched in the same cycle, and one cycle either side.
+    // The error latches two cycles after the DMA reports it.
+    for (int offset = -1; offset <= 1; offset++) begin
+      push(d);
+      wait_pass(2);
+      at = cyc + 4;
+      fork
+        apb_xfer(1, 12'h008, 32'h2, 4'hF, at);
+        begin
+          while (cyc < at - 2 + offset) begin
+            @(posedge clk);
+            #1;
+          end
+          inject_error(DmaErrBus, 32'h3000_0000);
         end
-        inject_error(DmaErrBus, 32'h3000_0000);
+      join
+      wait_job_end();
+      if (fail_cyc != at + offset || abort_cyc != at) begin
+        $fatal(1, "abort latched at %0d, error at %0d, expected %0d and %0d", abort_cyc, fail_cyc, at,
+               at + offset);
       end
-    join
-    wait_job_end();
-    expect_last_result(ResAborted);
-    rd_check(12'h014, 32'h6);
-    wr(12'h014, 32'h7);
-    clear_hold();
+      expect_last_result(offset >= 0 ? ResAborted : ResBusErr);
+      rd_check(12'h014, offset >= 0 ? 32'h4 : 32'h2);
+      wr(12'h014, 32'h7);
+      clear_hold();
+    end
+    drain_records();
 
     // Only the first error counts
     push(d);
@@ -1252,18 +1329,18 @@ module sgof_ctrl_tb
       fork
         push_at(extra, at + k, 3'b000, err);
         begin
-          while (cyc < at) begin
+          while (cyc < at - 2) begin
             @(posedge clk);
             #1;
           end
           inject_error(DmaErrBus, 32'h0000_0100);
         end
       join
+      wait_job_end();
       if (last_access == fail_cyc) hits++;
       if (err != (last_access >= fail_cyc)) begin
         $fatal(1, "push at %0d, failure at %0d: PSLVERR %0d", last_access, fail_cyc, err);
       end
-      wait_job_end();
       expect_last_result(ResBusErr);
       status_check(status_word(0, 1, 0, 1));
       rd_check(12'h010, {30'd0, err, 1'b0});
@@ -1677,7 +1754,7 @@ module sgof_ctrl_tb
     drain_records();
 
     // Pop in the cycle a record is written
-    for (int k = 0; k <= 4; k++) begin
+    for (int k = 1; k <= 5; k++) begin
       push(d);
       push(d);
       wait_quiet();
@@ -1711,7 +1788,7 @@ module sgof_ctrl_tb
 
     wr(12'h018, 32'h1);
     push(d);
-    while (!job.cpl_valid) @(negedge clk);
+    while (!record_valid) @(negedge clk);
     expect_irq_after(cyc);
     rd_check(12'h014, 32'h1);
     wr(12'h014, 32'h1, 4'b1110);
@@ -1745,7 +1822,7 @@ module sgof_ctrl_tb
     push(d);
     wait_pass(1);
     wr(12'h008, 32'h2);
-    while (!job.cpl_valid) @(negedge clk);
+    while (!record_valid) @(negedge clk);
     expect_irq_after(cyc);
     rd_check(12'h014, 32'h4);
     rd_check(12'h018, 32'h4);
@@ -1764,7 +1841,7 @@ module sgof_ctrl_tb
     longint        access;
     logic   [31:0] value;
     int            hits = 0;
-    for (int k = 0; k <= 5; k++) begin
+    for (int k = 1; k <= 6; k++) begin
       run_to_last_pass(d);
       release_dones(done_at);
       apb_xfer(1, 12'h014, 32'h1, 4'hF, done_at + k);
