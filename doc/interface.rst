@@ -47,10 +47,29 @@ AWCACHE and ARCACHE 0011, and PROT, LOCK and QOS zero.
 1.1 APB behaviour
 -----------------
 
-Every APB transfer completes with PREADY high in its access phase, with no
-wait states. A write with a PSTRB bit low leaves that byte of the register
-unchanged. PSLVERR is raised for an access outside the register map and for a
-refused push (section 4.2). While ``rst_ni`` is low, PREADY is low.
+Every APB transfer has exactly one wait state, so a transfer takes three
+cycles and back-to-back transfers complete one every three cycles. PRDATA
+and PSLVERR are driven from flops, and PREADY from a flop gated with
+``rst_ni``. The cycles of one transfer are listed below.
+
+==============  ====  =======  ======  ========================================
+Cycle           PSEL  PENABLE  PREADY  Action
+==============  ====  =======  ======  ========================================
+Setup           1     0        0       address, direction and CTRL bits taken
+First access    1     1        0       read data and PSLVERR formed
+Second access   1     1        1       PRDATA and PSLVERR valid, write acts
+==============  ====  =======  ======  ========================================
+
+A write takes effect in the second access cycle, the one in which PREADY is
+high, and a read that starts in the next cycle returns the new value. This
+cycle is the cycle of the write in section 4, for a push, an abort, a clear,
+a pop and a write-one-to-clear alike. A read returns the registers as they
+are in the first access cycle, one cycle before PREADY rises. A write with a
+PSTRB bit low leaves that byte of the register unchanged. PSLVERR is raised
+for an access outside the register map and for a refused push (section 4.2).
+The response to a push is formed in the first access cycle from the state
+that the queue and the hold will have in the second, so it always matches
+what the push does. While ``rst_ni`` is low, PREADY is low.
 
 1.2 AXI behaviour
 -----------------
@@ -179,9 +198,14 @@ size and PYR_LEVELS to be valid. Its other fields are not checked or used.
 Software writes the staging registers and then writes CTRL.PUSH. The queue
 holds up to four descriptors. A job starts in the cycle when the engine is not
 busy, the queue is not empty, the completion FIFO has fewer than five records
-and the failure hold is clear. At the start the head descriptor is copied to
-the shadow and popped, and STATUS.BUSY rises. A job is active from that cycle
-up to the cycle its completion record is written, which it excludes.
+and the failure hold is clear. Each condition is taken as it stands at the
+start of that cycle, so a push, a pop, a clear or a completion record acts on
+the start from the next cycle on. A job pushed to an idle engine therefore
+starts in the cycle after its push, and a queued job starts in the cycle after
+the completion record of the job before it. At the start the head descriptor
+is copied to the shadow and popped, and STATUS.BUSY rises. A job is active
+from that cycle up to the cycle its completion record is written, which it
+excludes.
 
 A job runs a pyramid pass (skipped when PYR_LEVELS is 1), then the passes of
 every level from PYR_LEVELS-1 to 0. A pyramid-only job runs the pyramid pass
@@ -211,13 +235,18 @@ Code   Result        Cause
 A failure is latched in the cycle an abort is accepted while a job is active,
 a descriptor is found invalid, or the first error response or window violation
 of the job is seen. In that cycle the queue is emptied and the failure hold
-starts. A burst may still start in the five cycles after the failing response
-or the abort write, and from the sixth cycle on none starts. The job
+starts. An abort is latched in the cycle of its write. An error response is
+latched six cycles after the R beat that carries it, or four cycles after the
+B handshake. A burst may still start in the five cycles after the failing
+response or the abort write, and from the sixth cycle on none starts. The job
 waits for every outstanding burst
 (an issued write burst always completes its W beats), clears the datapath and
 writes its completion record. An invalid job issues no memory traffic. The
 first failing address is the address of the burst that failed, or zero for
-DONE, INVALID and ABORTED. Later errors of the same job are ignored.
+DONE, INVALID and ABORTED. Later errors of the same job are ignored. An abort
+that is accepted while the job is active ends it ABORTED even when the job has
+already finished its last pass, and the record then keeps the job's cycle
+count.
 
 During the hold, a push is refused with PSLVERR and sets STICKY bit 1, and no
 job starts. CTRL.CLEAR ends the hold. A clear written while the failed job is
@@ -304,7 +333,8 @@ Reset clears every control register, valid bit, counter, queue entry and
 completion record, the staging registers, IRQ_ENABLE and the hold. RAM contents
 and datapath registers are undefined after reset. While ``rst_ni`` is low,
 PREADY and every AXI VALID and READY output are low. The first APB access may
-start in the first cycle after reset ends.
+start in the first cycle after reset ends, and its PREADY is then high in the
+third.
 
 7 Performance
 =============
@@ -358,7 +388,7 @@ Chain latency                  19 S + 2, and 19 more in a       level pass
 Replicated rows                (2 ceil(W_l / 2) + 1) r_l + 8    pyramid pass
                                for each stage l
 Write tail                     16 + Lw + 5                      every pass
-Pass change                    5, or 4 after the last pass      every pass
+Pass change                    5, or 6 after the last pass      every pass
 =============================  ===============================  ===============
 
 The descriptor check issues one buffer product a clock into a multiplier of
@@ -399,7 +429,7 @@ Microarchitecture, section 6). The write tail covers the element buffer,
 the packer, the AW register and the W beats of the last burst, then Lw. The
 pass change is the done pulse, the wait for the last done and the two setup
 cycles of the sequencer. After the last pass the
-completion record is written three cycles after the last B handshake, and the
+completion record is written five cycles after the last B handshake, and the
 job's cycle count includes that cycle.
 
 The bound was first stated as

@@ -37,8 +37,8 @@ The interfaces between units are listed below.
 =================  ==============================================================
 Interface          Use
 =================  ==============================================================
-sgof_job_if        regs to seq: job available, shadow descriptor, abort; seq to
-                   regs: take, busy, failure, completion record
+sgof_job_if        regs to seq: job start, shadow descriptor, abort; seq to
+                   regs: failure, completion record
 sgof_pass_if       seq to every datapath unit: pass start, flush and
                    configuration (``pass_cfg_t``)
 sgof_dma_cmd_if    seq to one DMA channel: a 2-D command, and its done pulse
@@ -707,6 +707,37 @@ least that many. The sequencer keeps a copy of the shadow descriptor and
 drives its state decodes from flops loaded with the next state, so those
 outputs keep their cycle.
 
+The job handshake and the APB response were registered afterwards. The
+register unit decides the start of a job one cycle ahead, from the next state
+of its queue, its completion FIFO and its hold and from its own record of the
+active job, so ``job_start_o`` leaves a flop and no sequencer state enters the
+decision. It takes the failure report and the completion record into flops
+and drives the abort from a flop. The sequencer takes the start into a flop
+and goes straight to the descriptor check, so a job runs the same cycles after
+its start as before. It sends its record a cycle after its complete state,
+so that a failure in the cycle that enters that state can still hold the
+record back without a path from the failure inputs, and the register unit
+takes the record a cycle later. Every job therefore takes two cycles more.
+The abort and the DMA error report enter
+the sequencer through at most four gate levels and raise stop one cycle later,
+because the stop path from a failing R beat already takes all five cycles of
+the quiet window of the interface datasheet (four in the error report of the
+DMA unit and one here). They reach only stop, the failure report, the
+command valids and the pass start in that cycle, and the schedule turns to the drain a cycle later from registers, with the result and
+the failing address. An abort reaches the sequencer two cycles after the
+register unit accepts it, when the sequencer may already have completed the
+job or met an error, so the register unit itself records ABORTED for an abort
+that it accepted while the job was active and had not yet failed.
+
+The APB response is formed in the first access cycle of every transfer and
+leaves flops in the second. The outcome of a push is formed from the next
+state of the queue, the hold and the start, and the failure and completion
+reports of the sequencer enter that decision unregistered, within the input
+rule, because they act in the second access cycle. ``pready_o`` leaves a
+flop through one gate with ``rst_ni``, because the datasheet keeps PREADY low
+from the first reset cycle, which a flop with a synchronous reset cannot do.
+The audit lists it as logic from ``rst_ni``.
+
 The state of every unit port after these changes is listed below. A port is
 registered on both sides when a flop drives it in the sender and the
 receiver takes it into a flop within the input rule above. A port that is
@@ -720,29 +751,16 @@ grad        pass control, I1 stream, credit grants    Warped sample stream, whos
                                                       beats, which the Jacobi stage takes into
                                                       logic. ``rec_ready_i`` and
                                                       ``rec_credit_ret_i`` drive nothing.
-seq         pass control toward the router, the       Job handshake (``job_avail_i``,
-            pyramid and gradient units,               ``job_abort_req_i``, ``job_take_o``), DMA
-            ``job_desc_i`` (a copy of the shadow)     error report and ``job_fail_o``: the job
-                                                      interface reports a failure in the cycle
-                                                      of the error, lets an abort win only over
-                                                      an error of the same cycle and starts a
-                                                      queued job in the cycle after a
-                                                      completion, and registering these ports
-                                                      would change that order. ``job_busy_o``,
-                                                      ``job_cpl_valid_o`` and ``job_cpl_o``
-                                                      leave from flops, but the register unit
-                                                      takes them into logic. DMA commands, stop
-                                                      and idle are registered on this side
-                                                      only, the DMA side being left to its own
-                                                      changes. Pass control toward the
-                                                      iteration and warp units, which take it
-                                                      into logic.
+seq         pass control toward the router, the       DMA commands, stop and idle are
+            pyramid and gradient units, the job port  registered on this side only, the DMA
+            (``job_start_i``, ``job_desc_i``,         side being left to its own changes. Pass
+            ``job_abort_req_i``, ``job_fail_o``,      control toward the iteration and warp
+            ``job_cpl_valid_o``, ``job_cpl_o``), the  units, which take it into logic.
+            DMA error report
 pyr         pass control, frame stream, credit        ``lvl1_ready_i`` to ``lvl3_ready_i``
             returns, write streams                    drive nothing.
-regs        ``job_desc_o``                            The other job ports, for the reason given
-                                                      under seq. The APB ports and ``irq_o``
-                                                      are chip ports with the budget of the
-                                                      chip interface.
+regs        the job port, the APB inputs,             ``pready_o``, a flop gated with
+            ``prdata_o``, ``pslverr_o``, ``irq_o``    ``rst_ni`` (see above).
 route       pass control, the streams of the          Read channels, write streams, readies and
             pyramid and gradient units, credit        credit returns toward the DMA, registered
             grants and takes of the gradient unit     on this side only. Streams, readies,
@@ -778,7 +796,21 @@ dma         write element data and valids (taken      ``ctl_stop_i`` (20 gate le
                                                       was not done in this pass.
 ==========  ========================================  ==========================================
 
-After the changes the gradient and pyramid units pass the audit on every
-port, and the sequencer on every port but the job handshake and the DMA error
-report. In the router only the two readies from the iteration unit fail it,
+After the changes the gradient, pyramid and sequencer units pass the audit on
+every port, and the register unit on every port but ``pready_o``. With the
+registered job handshake the deepest inputs of the two units are listed
+below, each with its gate levels and the delay of its worst path at the slow
+corner, without wires.
+
+==========  ======================  ======  =======  ============================
+Unit        Input                   Levels  Delay    Worst endpoint
+==========  ======================  ======  =======  ============================
+regs        ``psel_i``,             4       278 ps   PRDATA flops
+            ``penable_i``
+regs        ``pstrb_i``             4       254 ps   staging registers
+regs        ``job_cpl_valid_i``     4       168 ps   PSLVERR flop
+regs        ``job_fail_i``          3       108 ps   PSLVERR flop
+seq         ``dma_err_valid_i``     4       163 ps   command valid flops
+seq         ``job_abort_req_i``     3       131 ps   command valid flops
+==========  ======================  ======  =======  ============================ In the router only the two readies from the iteration unit fail it,
 with five gate levels into the read buffers.

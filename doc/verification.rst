@@ -730,7 +730,8 @@ passing simulation, and the test fails if the script fails or is missing.
        DONE and ``irq_o`` stay set for the first two
      - ``irq_set_and_clear_same_cycle``
    * - APB back-to-back transfers
-     - no idle cycle between transfers
+     - no idle cycle between transfers; on the bare top, exactly one wait
+       state on every transfer and three cycles a transfer
      - ``apb_back_to_back_*``
    * - Reset
      - reset with bursts outstanding, APB access in the first cycle after
