@@ -453,6 +453,8 @@ job took 19,817. The replicated-rows term counted one row for every stage,
 which is short by a row at an odd stage height, and it was made to count r_l
 rows. The pyramid stages then came to form their last output row one input
 row earlier, so that a stage runs no replicated row at an even height and
-one at an odd height. The bound of that job is 20,439 cycles. The job took
-19,719 cycles then, and takes 19,747 with the registers that the unit ports
-gained since (``make test``, ``cycles_64x64_three_levels``).
+one at an odd height. The bound of that job was 20,439 cycles. The job took
+19,719 cycles then, and 19,747 with the registers that the unit ports gained
+next. The registered job handshake adds two cycles to the last pass change,
+so the bound is 20,441 cycles and the job takes 19,749 (``make test``,
+``cycles_64x64_three_levels``).

@@ -783,7 +783,10 @@ splits at 4 KB boundaries. The bound holds only while every I2 row is filled
 once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
-The bound of this job is 20,439 cycles, and the job takes 19,747. The first
+The bound of this job is 20,441 cycles, and the job takes 19,749. The
+testbench still counts the pass change after the last pass as four cycles, as
+the datasheet did before the job handshake was registered, so it prints
+20,439 as the target. The first
 bound of the datasheet, 19,131 cycles, left out terms that the breakdown
 below shows, and the test failed against it.
 
@@ -859,8 +862,9 @@ The descriptor check now takes 21 cycles, and with that change alone the job
 took 19,817 cycles, 153 fewer, which is exactly the difference. The pyramid
 stages of this job no longer run their replicated rows of 65 and 33 slots,
 and the job takes 98 cycles fewer again. Every pass starts five cycles after
-the last B handshake of the pass before it, and the completion record follows
-the last B handshake by three cycles. The write tail is counted from the last
+the last B handshake of the pass before it, and the completion record
+followed the last B handshake by three cycles, five since the job handshake
+was registered. The write tail is counted from the last
 element that enters a write channel to the last B handshake. A first pass
 takes 11, 63 and 144 cycles over one pixel a clock at levels 2, 1 and 0, each
 within its line-fill beats (32, 128 and 256). The later pass of level 2 is
