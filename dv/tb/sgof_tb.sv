@@ -2509,22 +2509,22 @@ module sgof_tb;
     reg_write(RegIrqEnable, 32'h7);
     set_windows(desc, 1'b0);
     write_desc(desc);
+
+    // The rise detector sees irq_o in every cycle, also during the action's
+    // wait state
+    irq_rise_armed = 1'b1;
     push();
-    irq_offset   = 0;
     action_error = 1'b0;
     if (action_offset >= 0) begin
       // the access phase of the action lands on push_cycle + action_offset
       target = push_cycle + longint'(action_offset) - 2;
       if (u_mem.cycle >= target) $fatal(1, "sweep: offset %0d is too early", action_offset);
-      while (u_mem.cycle < target) begin
-        @(posedge clk);
-        if (irq && irq_offset == 0) irq_offset = u_mem.cycle - push_cycle;
-      end
+      while (u_mem.cycle < target) @(posedge clk);
       u_apb.apb_write(RegCtrl, action, 4'hf, expect_err);
       action_error = u_apb.last_error;
     end
-    while (!irq) @(posedge clk);
-    if (irq_offset == 0) irq_offset = u_mem.cycle - push_cycle;
+    wait_irq_rise();
+    irq_offset = irq_rise_cycle - push_cycle;
     wait_record();
     pop_record();
     result = cpl_info[18:16];
