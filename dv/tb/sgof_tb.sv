@@ -2237,12 +2237,11 @@ module sgof_tb;
   longint unsigned irq_write_cycle   = 0;
   longint unsigned irq_rise_cycle    = 0;
   bit              irq_rise_armed    = 1'b0;
-  bit              access_waiting    = 1'b0;
 
   always @(posedge clk) begin
-    if (rst_n && psel && penable && !access_waiting && pwrite && paddr == RegCtrl) ctrl_access_cycle = u_mem.cycle;
-    if (rst_n && psel && penable && !access_waiting && pwrite && paddr == RegIrqStatus) irq_write_cycle = u_mem.cycle;
-    access_waiting = psel && penable && !pready;
+    // A write acts in its access cycle with PREADY high
+    if (rst_n && psel && penable && pready && pwrite && paddr == RegCtrl) ctrl_access_cycle = u_mem.cycle;
+    if (rst_n && psel && penable && pready && pwrite && paddr == RegIrqStatus) irq_write_cycle = u_mem.cycle;
     if (irq_rise_armed && irq === 1'b1) begin
       irq_rise_cycle = u_mem.cycle;
       irq_rise_armed = 1'b0;
@@ -2791,16 +2790,17 @@ module sgof_tb;
     access_expect(RegIrqEnable, 32'h0, 32'hffff_ffff, ExpectOkay, "IRQ_ENABLE after unmapped writes");
   endtask
 
-  // Cycles from the first access cycle of an IRQ_ENABLE write to the edge of irq_o
+  // Cycles from the cycle an IRQ_ENABLE write acts (its second access cycle)
+  // to the edge of irq_o
   task automatic access_irq_lag(logic [31:0] enable, string what);
     /* verilator no_inline_task */
-    longint unsigned first;
+    longint unsigned acts;
     access_write(RegIrqEnable, enable, 4'hf, ExpectOkay);
-    first = apb_first_cycle;
+    acts = apb_first_cycle + 1;
     clocks(4);
-    if (irq_edge_cycle - first != IrqLag) begin
-      access_fail($sformatf("%s: irq_o changed %0d cycles after the first access cycle of the IRQ_ENABLE write, expected %0d",
-                            what, longint'(irq_edge_cycle) - longint'(first), IrqLag));
+    if (irq_edge_cycle - acts != IrqLag) begin
+      access_fail($sformatf("%s: irq_o changed %0d cycles after the cycle the IRQ_ENABLE write acts, expected %0d",
+                            what, longint'(irq_edge_cycle) - longint'(acts), IrqLag));
     end
   endtask
 
