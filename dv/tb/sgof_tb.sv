@@ -2515,8 +2515,9 @@ module sgof_tb;
     push();
     action_error = 1'b0;
     if (action_offset >= 0) begin
-      // the access phase of the action lands on push_cycle + action_offset
-      target = push_cycle + longint'(action_offset) - 2;
+      // The action acts on push_cycle + action_offset, in the second access
+      // cycle of a transfer started at target
+      target = push_cycle + longint'(action_offset) - 3;
       if (u_mem.cycle >= target) $fatal(1, "sweep: offset %0d is too early", action_offset);
       while (u_mem.cycle < target) @(posedge clk);
       u_apb.apb_write(RegCtrl, action, 4'hf, expect_err);
