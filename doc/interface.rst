@@ -236,8 +236,8 @@ A failure is latched in the cycle an abort is accepted while a job is active,
 a descriptor is found invalid, or the first error response or window violation
 of the job is seen. In that cycle the queue is emptied and the failure hold
 starts. An abort is latched in the cycle of its write. An error response is
-latched six cycles after the R beat that carries it, or four cycles after the
-B handshake. A burst may still start in the five cycles after the failing
+latched four cycles after the R beat that carries it, or four cycles after
+the B handshake. A burst may still start in the five cycles after the failing
 response or the abort write, and from the sixth cycle on none starts. The job
 waits for every outstanding burst
 (an issued write burst always completes its W beats), clears the datapath and

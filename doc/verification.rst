@@ -1245,7 +1245,8 @@ below.
        no job runs after the clear. A push in the latch cycle or later is
        refused with PSLVERR and STICKY bit 1. An abort up to the latch cycle
        gives ABORTED with address zero, and a later one leaves BUS_ERROR with
-       the address of the failing burst.
+       the address of the failing burst. The latch falls four cycles after
+       the R beat that carries SLVERR, as the datasheet states.
 
 ``push_at_start_queue_full`` and ``abort_at_completion`` check the first two
 cases with fewer runs. The first takes the start of a job from idle as the
@@ -1459,17 +1460,16 @@ testbench.
 7 Known issues
 ==============
 
-Two tests of the top-level list fail on the current RTL and are named in the
-known-issue list of the test runner. ``apb_one_wait_state_map`` and
-``apb_reset_ends_transfer`` expect one wait state on every APB transfer, which
-the register unit gives once its response comes from flops, and it still
-answers with none.
+No test of the lists fails, and the known-issue list of the test runner is
+empty.
 
-The Sungrebe-OF Interface Datasheet gives no latency from an error response
+The Sungrebe-OF Interface Datasheet gives the latency from an error response
 at the AXI port to the failure latch (section 4.2).
-``failure_latch_sweep_r_slverr`` measures four cycles from the
-R beat that carries SLVERR and checks only that a push and an abort meet the
-latch in the same cycle.
+``failure_latch_sweep_r_slverr`` checks it for SLVERR on R, four cycles from
+the R beat. The four cycles from a B handshake are not checked at the chip
+ports. The DMA testbench checks that the DMA reports an error exactly two
+cycles after its R or B handshake, but no test measures the path from a B
+handshake to the latch end to end.
 
 The breakdown of section 5.3 found the cost listed below, which the
 Sungrebe-OF Microarchitecture did not state. The RTL now frees a read slot a

@@ -2922,6 +2922,7 @@ module sgof_tb;
   // irq_o is registered from IRQ_STATUS, which is written at the end of the
   // completion cycle, so irq_o is first high two cycles after that cycle
   localparam int unsigned IrqLag     = 2;
+  localparam int          ErrorLatchR = 4;
   localparam int          SweepReach = 2;
 
   // Start cycle of a job from its irq_o rise and CPL_CYCLES, which counts the
@@ -3179,6 +3180,10 @@ module sgof_tb;
     end
     if (first_refused < 0) $fatal(1, "failure sweep: pushes are refused before the error response");
     $display("failure sweep: the failure is latched %0d cycles after the error response at the port", first_refused);
+    if (first_refused != ErrorLatchR) begin
+      $fatal(1, "failure sweep: the failure is latched %0d cycles after the R beat, the datasheet gives %0d",
+             first_refused, ErrorLatchR);
+    end
   endtask
 
   // ===========================================================================
