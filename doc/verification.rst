@@ -2041,6 +2041,8 @@ Three rows were then drawn with the same script to bring the table back to
 the random source named ``sungrebe-mutants-refill``. They are M31 to M33.
 After M16 and M20 left, two rows were drawn from the control units with the
 random source named ``sungrebe-mutants-refill-2``. They are M34 and M35.
+After M34 left, one row was drawn from the DMA unit with the default random
+source. It is M36, a fault in the completion pulse of the write channel.
 
 The same change moved two rows whose text is unchanged. M22 names the new
 line of the kind step in ``sgof_seq_geom``, and M24 the clear of the stage
@@ -2052,7 +2054,8 @@ now names its new line. M08 names the new line of the pair address in
 9.4 Results
 -----------
 
-The table held 30 rows for the runs below, and holds 29 since M34 left it.
+The table held 30 rows for the runs below. M34 left it and M36 was drawn, so
+it holds 30 again.
 A run of the first 27 rows by ``make mutants`` in a
 clean clone ended with ``mutants: 27 passed, 0 failed`` after 5 min 27 s on
 the 8-core build machine. The three new rows were then run alone by the same
@@ -2084,12 +2087,12 @@ other rows were not run again on these changes. The results are listed below.
      - Rows
      - Rows and the test that failed first
    * - killed
-     - 25
+     - 26
      - M01, M13 ``warp_zero_flow``; M07, M15 ``warp_translate``; M03, M12
        ``stage_w1001_random_dense``; M05 ``iter2_later_w17_streams``; M04,
        M06, M14 ``grad_noise_w1001_burst``; M08, M11
        ``pyr_levels2_32x32_noise``; M22, M24, M30 ``regs_access``;
-       M18, M27 ``stop_mid``; M21, M23, M26, M29, M31, M34, M35
+       M18, M27 ``stop_mid``; M21, M23, M26, M29, M31, M34, M35, M36
        ``sizes_1byte``; M32 ``warp_rotate_4deg``
    * - proved equivalent
      - 4
@@ -2107,3 +2110,6 @@ M33 proved equivalent, ``mutants: 4 passed, 0 failed`` over two runs. The
 proof of M33 failed to partition on the registered stage, because the merged
 read ports of the record steps carried different internal names on the two
 sides, so it now maps the arrays of the stage to flops before matching.
+M36 was run alone by the same script when it was drawn and was killed by
+``sizes_1byte``. M34 is counted among the killed rows of the earlier runs,
+before its line was gone.
