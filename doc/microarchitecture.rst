@@ -858,44 +858,42 @@ registered on its own side only is listed with the unit on the other side.
 ==========  ========================================  ==========================================
 Unit        Registered on both sides                  Not registered on both sides, and why
 ==========  ========================================  ==========================================
-grad        pass control, I1 stream, credit grants    Warped sample stream, whose warp side is
-            and takes, record stream                  the output FIFO of the warp unit. Output
-                                                      beats, which the Jacobi stage takes into
-                                                      logic. ``rec_ready_i`` and
-                                                      ``rec_credit_ret_i`` drive nothing.
-seq         pass control toward the router, the       DMA commands, stop and idle are
-            pyramid and gradient units, the job port  registered on this side only, the DMA
-            (``job_start_i``, ``job_desc_i``,         side being left to its own changes. Pass
-            ``job_abort_req_i``, ``job_fail_o``,      control toward the iteration and warp
-            ``job_cpl_valid_o``, ``job_cpl_o``), the  units, which take it into logic.
-            DMA error report
-pyr         pass control, frame stream, credit        ``lvl1_ready_i`` to ``lvl3_ready_i``
-            returns, write streams                    drive nothing.
+grad        every port toward another unit: pass      ``rec_ready_i`` and ``rec_credit_ret_i``
+            control, I1 and warped sample streams,    drive nothing.
+            credit grants and takes, record stream,
+            output beats
+seq         every port: pass control, the job port    none
+            (``job_start_i``, ``job_desc_i``,
+            ``job_abort_req_i``, ``job_fail_o``,
+            ``job_cpl_valid_o``, ``job_cpl_o``), the
+            DMA commands, stop, idle and error report
+pyr         every port: pass control, frame stream,   ``lvl1_ready_i`` to ``lvl3_ready_i``
+            credit returns, write streams             drive nothing.
 regs        the job port, the APB inputs,             ``pready_o``, a flop gated with
-            ``prdata_o``, ``pslverr_o``, ``irq_o``    ``rst_ni`` (see above).
-route       pass control, the streams of the          Read channels, write streams, readies and
-            pyramid, gradient, iteration and warp     credit returns toward the DMA, registered
-            units, credit grants and takes of the     on this side only.
-            gradient and iteration units
+            ``prdata_o``, ``pslverr_o``, ``irq_o``    ``rst_ni`` so that PREADY is low in every
+                                                      reset cycle. The reset is a chip input,
+                                                      so the path is one gate.
+route       every port: pass control, the streams,    none
+            readies, credit grants, takes and
+            returns of every unit
 iter stage  every port: pass control, iteration      none
             number, input and output beats
 iter        every port: pass control, flow and        none
             record streams, credit grant and take,
             flow output stream, the beats from the
             gradient unit and the stage chain
-warp        pass control, coarse flow stream, warped  Fill port, registered on this side only,
-            sample stream                             the DMA side being left to its own
-                                                      changes.
-dma         ``ctl_stop_i``, the commands, their       The error report, which the sequencer
-            readies and done pulses, ``ctl_idle_o``,  takes into logic (see seq). The fill
-            the read and write streams with their     port, which the warp unit takes into
-            readies and credit returns                logic (see warp). The AXI ports are chip
-                                                      ports with the budget of the chip
-                                                      interface.
+warp        every port: pass control, coarse flow     none
+            stream, warped sample stream, fill port
+dma         every port toward another unit:           The AXI ports, which are chip ports with
+            ``ctl_stop_i``, the commands, their       the budget of the chip interface.
+            readies and done pulses, ``ctl_idle_o``,
+            the error report, the read and write
+            streams with their readies and credit
+            returns, the fill port
 ==========  ========================================  ==========================================
 
-After the changes the gradient, pyramid, warp and sequencer units pass the
-audit on every port, and the register unit on every port but ``pready_o``. The router passed on every port but the two readies from the
+After the changes every unit passes the audit on every port toward another
+unit, and the register unit on every chip port but ``pready_o``. The router passed on every port but the two readies from the
 iteration unit, which reached its read buffers through five gate levels. The
 read buffers now take the select of those two readies from a flop loaded with
 the next pass kind, and the router passes on every port, the two readies with
