@@ -688,37 +688,36 @@ path from the port, less the 833 ps by which the two budgets overlap
 (2083 - 50 - 600 - 600).
 
 The assembled run has so far been made on the synthesized unit netlists only
-(``make top_sta TOP_STA_STAGE=synth``), on the current RTL with its port
-registers, with the iteration unit as its two layout parts and 150 um wires
-between units. The figures are given in the table below, in ps.
+(``make top_sta TOP_STA_STAGE=synth``), with the iteration unit as its two
+layout parts and 150 um wires between units. It was run before and after the
+unit ports were registered on both sides and the APB response came from
+flops (section 7.5). The figures are given in the table below, in ps.
 
-======  =====  ===========  ===========  ========================
-Corner  Check  Worst slack  TNS          Worst between two units
-======  =====  ===========  ===========  ========================
-WC      setup  -417.8       -8,040.2     -417.8
-WC      hold   -17.4        -241.3       +43.3
-BC      setup  +260.0       0.0          +260.0
-BC      hold   -52.0        -153,988.2   -30.7
-======  =====  ===========  ===========  ========================
+======  =====  ================================  ================================
+Corner  Check  Before: worst / between units     After: worst / between units
+======  =====  ================================  ================================
+WC      setup  -417.8 / -417.8                   +571.5 / +1,274.1
+WC      hold   -17.4 / +43.3                     -17.4 / +44.7
+BC      setup  +260.0 / +260.0                   +722.4 / +1,681.2
+BC      hold   -52.0 / -30.7                     -52.0 / -3.0
+======  =====  ================================  ================================
 
-The worst setup path at WC runs from the sequencer's busy flop to the APB
-output ``pslverr_o``, and the only other pair of units below zero is the
-sequencer to the register unit (-15.5 ps). The worst hold path at WC is a
-chip input of the DMA unit (``rst_ni``), and the one at BC is a RAM input
-inside the DMA unit. Between units, hold fails at BC into the record RAM of
-an iteration stage, from the previous stage (-30.7 ps) and from the head
-(-17.5 ps), and by at most 3 ps on a few flop-to-flop paths between other
-units. Synthesized netlists have no port buffers, no buffer trees on nets of
-high fanout, no clock trees and no hold repair, so these figures show where
-the wires between units cost most and are not a result for the layout.
-
-The iteration unit has since registered its stage inputs on both sides
-(section 7.5). A beat from the previous stage now goes into the chain
-register of the head (``chain_beat_q``), and the chain register, which the
-head beat also loads, drives the port register of the stage (``in_rec_q``),
-from which the stage writes its record RAM. The two paths that failed hold
-therefore end at flops, one in each part, instead of at the RAM pins. The
-assembled run has not been repeated on that RTL.
+Before the change the worst setup path at WC ran from the sequencer's busy
+flop through the register unit to ``pslverr_o``, and hold failed at BC into
+the record RAM of an iteration stage from the stage before it. After the
+change no path between two units has negative setup at either corner. The
+worst setup path at WC is now a chip path from ``rst_ni`` to
+``m_axi_rready_o``, and the least setup slack between two units is the
+sequencer's pass start into the coarse input buffer of the warp unit. The
+worst hold path at WC is ``rst_ni`` into the DMA unit, and the one at BC a
+RAM input inside the DMA unit. Between units, hold at BC is short by at most
+3.0 ps, on flop-to-flop paths that leave a unit from a flop and enter the
+next into a flop with no wire between them. Synthesized netlists have no port
+buffers, no buffer trees on nets of high fanout, no clock trees and no hold
+repair, so the hold figures show only where the layouts must add delay, and
+they are not a result for the layout. The hold contract of section 7 makes
+each layout repair them, and the assembled run on the routed units is the
+check that they compose.
 
 7.5 Unit ports
 --------------
