@@ -532,6 +532,17 @@ same edge at every corner. A fixed latency for the port clock cannot do this,
 because the insertion delay of a unit is about twice as long at the slow
 corner as at the fast one.
 
+The minimum delays are one hold contract between two units laid out apart.
+An input assumes that its data changes no earlier than 50 ps after the edge,
+and an output has a minimum delay of 0 ps, so the hold check at the output,
+which adds the 50 ps clock uncertainty, makes the driving unit guarantee
+exactly that. A path between two units then keeps one 50 ps uncertainty for
+the skew between their clock trees, as a path inside a unit does. Minimum
+delays of 50 ps at both ends, as before, left such a path covered by neither
+side. A contract of 0 ps at both ends was tried first and dropped, because it
+spends the uncertainty twice and the router, which is nearly all ports, ran
+into the flow's limit on hold buffers in CTS (721 buffers, -36.4 ps left).
+
 ``syn/pnr_sta.tcl`` times each finished layout against the constraint file
 of the repository, with the extracted parasitics, and lists the worst paths
 from and to the ports that face another unit.
