@@ -808,14 +808,7 @@ splits at 4 KB boundaries. The bound holds only while every I2 row is filled
 once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
-<<<<<<< HEAD
-The bound of this job is 20,538 cycles, and the job takes @JOB@. The first
-=======
-The bound of this job is 20,441 cycles, and the job takes 19,749. The
-testbench still counts the pass change after the last pass as four cycles, as
-the datasheet did before the job handshake was registered, so it prints
-20,439 as the target. The first
->>>>>>> 36353d6ef21ee4bbc93a2ebfe83891cc5b3c22f2
+The bound of this job is 20,540 cycles, and the job takes 19,845. The first
 bound of the datasheet, 19,131 cycles, left out terms that the breakdown
 below shows, and the test failed against it.
 

@@ -1480,7 +1480,7 @@ module sgof_tb;
       pixels = larger(larger(w * h + 2 * h, reads), writes);
       total += ReadSetup + rd_lat() + 5 + pixels + drain + tail;
     end
-    if (desc_pyramid_only(d)) return total - 1;
+    if (desc_pyramid_only(d)) return total + 1;
 
     for (int l = int'(PYR_LEVELS) - 1; l >= 0; l--) begin
       w      = level_dim(desc_width(d), l);
@@ -1523,8 +1523,8 @@ module sgof_tb;
       end
     end
 
-    // the completion record follows the last B one cycle sooner than a pass start
-    return total - 1;
+    // the completion record follows the last B one cycle later than a pass start
+    return total + 1;
   endfunction
 
   // Every figure is an upper bound; a miss fails the test after the memory check

@@ -135,14 +135,17 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 
 | Item | State and reason |
 |---|---|
-| Narrow-level rate | `cycles_64x64_three_levels` passes (19,747 cycles against the bound of 20,439 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why it changed). One cost that the microarchitecture does not state is left in the RTL and counted in the bound: the three cycles from the last R beat of a channel burst to the AR handshake of the next burst on its slot (verification plan, section 7). The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a line fill returns within the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists for the other full-rate one-level and three-level cases before the last two changes of the bound, it held for 23 of 25 and failed for `one_level_latency_300`, whose fills take over 300 cycles. |
-| First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
-| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. `first_pass_rough_flash_1280` measures 3.78, 2.23 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17, but that figure assumes a fill round trip under 128 cycles, and at 100 cycles of read latency the round trips seen at the port reach 159 to 170 cycles, so the stated worst case does not cover that latency. |
+| Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a line fill returns within the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25 and failed for `one_level_latency_300`, whose fills take over 300 cycles. |
+| First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
+| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. `first_pass_rough_flash_1280` measures 3.80, 2.24 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17. That figure assumes a round trip of at most 128 cycles from the issue of a four-beat fill in the warp unit to its last beat leaving the unit's response buffer, with no other fill ahead of it. The warp unit takes 9 of those cycles, so the DMA and the memory must return the first beat within 119 cycles of the request handshake (microarchitecture, section 5). At 100 cycles of read latency the round trips seen under load reach 159 to 189 cycles, so the test runs outside that condition. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
-| Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Five rows left the table because their lines are gone (M02, M10, M16, M17, M20), and five were drawn to replace them. |
-| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. |
-| Unit ports | The port audit (`syn/port_audit.sh`, microarchitecture, section 7.5) found inputs that reach RAM pins or deep cones and outputs from logic in every unit. The gradient, pyramid and router units and the warp unit's coarse flow input are now registered on both sides, apart from two router readies from the iteration unit (five gate levels). The sequencer is registered apart from the job handshake with the register unit and the DMA error report, whose cycle order the interface datasheet fixes. The DMA unit's write data and valids no longer reach a RAM pin. Not registered: the iteration stage inputs (pass control, beat valid and data reach line RAM pins; a register on entry passes the stage tests, but the stage-array proofs were not redone for it), the later-pass head, the warp unit's fill port and output readies, the register unit's job ports, and the DMA unit's stop input, commands and readies. |
-| Assembled-design timing | `make top_sta` reads the routed netlist and parasitics of every unit, so it has not run on layouts, because not every unit has been laid out. On the synthesized unit netlists of the current RTL, with 150 um wires between units, it gives -417.8 ps of setup slack at WC (the sequencer's busy flop through the register unit's logic to `pslverr_o`, then sequencer to register unit at -15.5 ps) and -30.7 ps of hold between units at BC (one iteration stage into the record RAM of the next); synthesized netlists have no port buffers, no clock trees and no hold repair, so this is not a layout result. The bound built from the port paths of the units laid out so far is given in the results above. |
+| Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
+| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. |
+| Unit ports | Every unit port toward another unit is registered on both sides and passes the port audit (`syn/port_audit.sh`, microarchitecture, section 7.5). On the chip side `pready_o` is a flop gated with `rst_ni`, so that PREADY is low in every reset cycle, and the AXI VALID and READY outputs are gated the same way. Five inputs are at the limit of four gate levels (four of the rest of the iteration unit and `pass_start_i` of the warp unit), so another synthesis could put them past it. |
+| Failure latch from B | The datasheet states that an error response is latched four cycles after the R beat or the B handshake that carries it (section 4.2). `failure_latch_sweep_r_slverr` checks the R figure at the chip ports. The B figure rests on the DMA testbench, which checks that the DMA reports an error two cycles after its B handshake, and no test measures it end to end. |
+| Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write. The abort and bus-error tests check this in the memory model in every run and pass, but the cycles left to spare on the R error path of the merged RTL were not measured. |
+| Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
+| Assembled-design timing | `make top_sta` reads the routed netlist and parasitics of every unit, so it has not run on layouts, because not every unit has been laid out. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). Hold between units at BC is short by at most 3.0 ps on flop-to-flop paths, and the worst hold paths are inside units; synthesized netlists have no port buffers, no clock trees and no hold repair, so this is not a layout result. |
 | Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build. |
 | Layout | This was the first layout attempt of the current RTL, with one clock tree for macro and register clock pins and no rows within 4 um left and right of a macro. `make pnr` passes for the router unit and the rest of the iteration unit. The pyramid, register, sequencer and gradient units and the iteration stage reached detailed routing, and the DMA unit global routing, when the runs were stopped for lack of time (estimates after global routing are in the microarchitecture, section 7.4, with the memory that detailed routing had reached, 4.2 to 5.6 GB). The warp unit was not laid out on this RTL; its power grid check passes after placement and CTS with the new rows. The peak memory of the DMA unit's detailed routing is not yet measured, so its layout as one piece (47,708 cells) is untried; a split into a read side (about 20,000 cells) and a write side (about 27,500) is proposed and not built. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME passed in 114.7 min on the 8-core build machine while layout, synthesis and simulation runs shared it (load average 12 to 30): lint 36 s, elab 101 s, test 5,800 s (355 passed, 0 failed; builds 3,535 s and runs 2,264 s of eight jobs), coverage 13 s (31 passed), formal 429 s (13 passed) and mutants 481 s (30 passed). Coverage now merges the data of the `make test` simulations instead of running every test again. The run was made before the last changes, which touched only the documents and the assembled-design netlist check of `make top_sta`, which CI does not run. The 2-core time was not measured on this RTL; the last 2-core run took 73.6 min, 30 min 55 s of it coverage. Lint, elab and test miss their ten-minute aim: the six top-level testbench models take 350 to 800 s each to compile under that load, because the testbench's main process becomes one C++ coroutine of about 288,000 lines. |
