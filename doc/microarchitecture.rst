@@ -633,8 +633,12 @@ One-level 16x16 job on the gate netlist     DONE after 539 cycles, flow     make
                                             outputs known after reset
 ==========================================  ==============================  ===========
 
-The unit layouts of the reduced build on the current RTL and flow settings
-are listed below, with slack in ps at the slow (WC) and fast (BC) corners as
+The unit layouts below were made on the RTL before every unit port was
+registered and with the earlier minimum port delays of 50 ps at both ends
+(section 7.2). The port changes and the new hold contract call for every unit
+to be laid out again, so none of these results stands for the current RTL,
+and no layout of the current RTL has finished yet. The unit layouts of that
+earlier RTL are listed below, with slack in ps at the slow (WC) and fast (BC) corners as
 read by ``syn/report.py`` from the timing run of each finished layout, and the
 peak memory of detailed routing. The units were run side by side on the
 8-core build machine with one or two router threads each, while the

@@ -104,28 +104,29 @@ Each figure below names the make target that measured it.
 | Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.96 % (951 of 961) and 99.07 % (1,174 of 1,185), every cover point hit | yes | `make coverage` |
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
-| First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.93 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
-| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | 17 | 3.78, 2.23 and 1.44 | yes | `make test` (first_pass_rough_flash_1280) |
+| First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.95 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
+| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | 17 | 3.80, 2.24 and 1.44 | yes | `make test` (first_pass_rough_flash_1280) |
 | Longest wait of a line fill and of a channel read for the AR channel, in free AR cycles | 1 and 3 (stated) | asserted in every simulation, no assertion failure | yes | `make test` (fill_wait, fill_wait_slow_ar and the DMA checker) |
-| Cycles of the 64x64 three-level job, rows under 256 bytes | 20,439 (derived bound) | 19,747 | yes | `make test` (cycles_64x64_three_levels) |
+| Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
 | Cells, RAM macros and macro outline area, default build | | 426,567 cells, 171 macros, 79,728 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +364.9 ps, no endpoint under 208 ps | yes | `make synth` |
-| Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass: router unit and the rest of the iteration unit; stopped for lack of time before the end of detailed routing: pyramid, register, sequencer, gradient units and the iteration stage; stopped in global routing: DMA unit; not laid out on this RTL: warp unit (microarchitecture, section 7.4) | no | `make pnr` |
-| Slack of a path between two laid-out units, bound from the port paths of each unit, wires between units not counted | 0 ps | +1,016.8 ps, over the two units laid out this round only | | `make pnr` (`syn/report.py`) |
+| Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | none finished on the current RTL and constraint file (see known issues, Layout) | no | `make pnr` |
+| Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 472 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
-The perf figures were measured before this round of changes, with the
+The perf figures were measured two rounds of changes ago, with the
 simulation models built without C++ optimization (`--opt=-O0`), which changes
 no cycle or byte count, and every perf run matched the model word for word.
-Since then the unit ports gained registers, line fills got a bounded wait on
-the AR channel, the descriptor check issues one buffer product a clock and a
-pyramid stage of even height runs no replicated row. `make perf` was started
-on the current RTL and stopped before any 1280x800 job finished, to free the
-build machine for CI, so the perf rows are not measured on the current RTL.
-The coverage, proof, mutant, test, synthesis and gate figures were measured
-on the current RTL.
+Since then the unit ports gained registers, the APB response comes from flops
+with one wait state, line fills got a bounded wait on the AR channel, the
+descriptor check issues one buffer product a clock and a pyramid stage of
+even height runs no replicated row. `make perf` was not run on the current
+RTL, so the perf rows are not measured on it. The synthesis figures of the
+default build and the gate-level job were measured on the RTL before the port
+changes and were not run again. The test, coverage, proof, mutant and
+assembled-design figures were measured on the current RTL.
 
 ## Known issues
 
@@ -147,6 +148,6 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
 | Assembled-design timing | `make top_sta` reads the routed netlist and parasitics of every unit, so it has not run on layouts, because not every unit has been laid out. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). Hold between units at BC is short by at most 3.0 ps on flop-to-flop paths, and the worst hold paths are inside units; synthesized netlists have no port buffers, no clock trees and no hold repair, so this is not a layout result. |
 | Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build. |
-| Layout | This was the first layout attempt of the current RTL, with one clock tree for macro and register clock pins and no rows within 4 um left and right of a macro. `make pnr` passes for the router unit and the rest of the iteration unit. The pyramid, register, sequencer and gradient units and the iteration stage reached detailed routing, and the DMA unit global routing, when the runs were stopped for lack of time (estimates after global routing are in the microarchitecture, section 7.4, with the memory that detailed routing had reached, 4.2 to 5.6 GB). The warp unit was not laid out on this RTL; its power grid check passes after placement and CTS with the new rows. The peak memory of the DMA unit's detailed routing is not yet measured, so its layout as one piece (47,708 cells) is untried; a split into a read side (about 20,000 cells) and a write side (about 27,500) is proposed and not built. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| Layout | No unit layout of the current RTL and constraint file has finished, so `make pnr` passes for no unit of it. The minimum port delays changed to one hold contract (microarchitecture, section 7.2), which needs every unit laid out again, and the register, sequencer, router, iteration, warp and DMA units changed their ports. The gradient and pyramid units, the router and the rest of the iteration unit were started on this RTL and were still in detailed routing when the session ended (the build machine was shared with the CI run and the simulations of the port changes, and the layouts ran at low priority); the iteration stage reached global routing, the warp unit detailed placement and the register and sequencer units global placement before they were stopped to free the machine, and the DMA unit was synthesized only. A first try of the new contract with 0 ps minimum delays at both ends ran the router into the flow's limit of hold buffers in CTS, and the contract was changed before the runs above. The peak memory of the DMA unit's detailed routing is still not measured. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME passed in 114.7 min on the 8-core build machine while layout, synthesis and simulation runs shared it (load average 12 to 30): lint 36 s, elab 101 s, test 5,800 s (355 passed, 0 failed; builds 3,535 s and runs 2,264 s of eight jobs), coverage 13 s (31 passed), formal 429 s (13 passed) and mutants 481 s (30 passed). Coverage now merges the data of the `make test` simulations instead of running every test again. The run was made before the last changes, which touched only the documents and the assembled-design netlist check of `make top_sta`, which CI does not run. The 2-core time was not measured on this RTL; the last 2-core run took 73.6 min, 30 min 55 s of it coverage. Lint, elab and test miss their ten-minute aim: the six top-level testbench models take 350 to 800 s each to compile under that load, because the testbench's main process becomes one C++ coroutine of about 288,000 lines. |
 
