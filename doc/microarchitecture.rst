@@ -619,16 +619,18 @@ RAM               Tiling                          Area um2    Before um2
 7.4 Results
 -----------
 
-The figures below were measured with the make target named in each row.
+The figures below were measured with the make target named in each row. The
+synthesis figures were measured on the RTL before the unit ports were
+registered on both sides, and the gate-level job on the current RTL.
 
 ==========================================  ==============================  ===========
 Figure                                      Result                          Make target
 ==========================================  ==============================  ===========
-Cells, default build                        422,767                         make synth
-RAM macros, default build                   170, 79,626 um2 outline         make synth
-Setup slack, default build, slow corner     +349.3 ps, no endpoint under    make synth
+Cells, default build                        426,567                         make synth
+RAM macros, default build                   171, 79,728 um2 outline         make synth
+Setup slack, default build, slow corner     +364.9 ps, no endpoint under    make synth
                                             208 ps
-One-level 16x16 job on the gate netlist     DONE after 539 cycles, flow     make gate
+One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make gate
                                             matches the model, control
                                             outputs known after reset
 ==========================================  ==============================  ===========

@@ -101,7 +101,7 @@ Each figure below names the make target that measured it.
 | Maximum endpoint error of the model against float64, same | 0.25 px | 0.063 to 0.142 px | yes | `make test` (model_accuracy) |
 | Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes | `make test` (acc_*_320x200) |
 | Endpoint error of the engine's own flow, fixed scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.063 to 0.142 px | yes | `make perf` (perf_acc_*) |
-| Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.96 % (951 of 961) and 99.07 % (1,174 of 1,185), every cover point hit | yes | `make coverage` |
+| Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.97 % (963 of 973) and 99.09 % (1,202 of 1,213), every cover point hit | yes | `make coverage` |
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
 | First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.95 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
@@ -114,7 +114,7 @@ Each figure below names the make target that measured it.
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +364.9 ps, no endpoint under 208 ps | yes | `make synth` |
 | Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | none finished on the current RTL and constraint file (see known issues, Layout) | no | `make pnr` |
 | Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
-| Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 472 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
+| Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
 The perf figures were measured two rounds of changes ago, with the
 simulation models built without C++ optimization (`--opt=-O0`), which changes
@@ -124,9 +124,9 @@ with one wait state, line fills got a bounded wait on the AR channel, the
 descriptor check issues one buffer product a clock and a pyramid stage of
 even height runs no replicated row. `make perf` was not run on the current
 RTL, so the perf rows are not measured on it. The synthesis figures of the
-default build and the gate-level job were measured on the RTL before the port
-changes and were not run again. The test, coverage, proof, mutant and
-assembled-design figures were measured on the current RTL.
+default build were measured on the RTL before the port changes and were not
+run again. The test, coverage, proof, mutant, gate-level and assembled-design
+figures were measured on the current RTL.
 
 ## Known issues
 
