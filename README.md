@@ -149,5 +149,5 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Assembled-design timing | `make top_sta` reads the routed netlist and parasitics of every unit, so it has not run on layouts, because not every unit has been laid out. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). Hold between units at BC is short by at most 3.0 ps on flop-to-flop paths, and the worst hold paths are inside units; synthesized netlists have no port buffers, no clock trees and no hold repair, so this is not a layout result. |
 | Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build. |
 | Layout | No unit layout of the current RTL and constraint file has finished, so `make pnr` passes for no unit of it. The minimum port delays changed to one hold contract (microarchitecture, section 7.2), which needs every unit laid out again, and the register, sequencer, router, iteration, warp and DMA units changed their ports. The gradient and pyramid units, the router and the rest of the iteration unit were started on this RTL and were still in detailed routing when the session ended (the build machine was shared with the CI run and the simulations of the port changes, and the layouts ran at low priority); the iteration stage reached global routing, the warp unit detailed placement and the register and sequencer units global placement before they were stopped to free the machine, and the DMA unit was synthesized only. A first try of the new contract with 0 ps minimum delays at both ends ran the router into the flow's limit of hold buffers in CTS, and the contract was changed before the runs above. The peak memory of the DMA unit's detailed routing is still not measured. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
-| CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME passed in 114.7 min on the 8-core build machine while layout, synthesis and simulation runs shared it (load average 12 to 30): lint 36 s, elab 101 s, test 5,800 s (355 passed, 0 failed; builds 3,535 s and runs 2,264 s of eight jobs), coverage 13 s (31 passed), formal 429 s (13 passed) and mutants 481 s (30 passed). Coverage now merges the data of the `make test` simulations instead of running every test again. The run was made before the last changes, which touched only the documents and the assembled-design netlist check of `make top_sta`, which CI does not run. The 2-core time was not measured on this RTL; the last 2-core run took 73.6 min, 30 min 55 s of it coverage. Lint, elab and test miss their ten-minute aim: the six top-level testbench models take 350 to 800 s each to compile under that load, because the testbench's main process becomes one C++ coroutine of about 288,000 lines. |
+| CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME passed in 53.6 min on the 8-core build machine, while four unit layouts ran beside it at low priority: lint 40 s, elab 76 s, test 1,423 s (362 passed, 0 failed; 42 model builds of 4,313 s and 362 runs of 5,453 s summed over eight workers), coverage 20 s (31 passed), formal 699 s (13 passed) and mutants 960 s (30 passed). After that run only the documents and the last-pass term of the narrow-row bound in the top-level testbench changed (two cycles added, as the datasheet counts them), and `cycles_64x64_three_levels` was run alone on it and passed. The top-level testbench tasks are built as functions of their own, which halves the CPU time of a top-level model build (230 s to 119 s for the default model), and builds and runs share one pool of workers. The 2-core time was not measured; `make test` needs about 4,600 s of CPU, so it would take about 40 min on an idle 2-core machine by that estimate. Lint, elab and test took 25.6 min and miss their ten-minute aim. Coverage, formal and mutants took 28.0 min together, inside their half-hour aim on this machine. |
 
