@@ -109,7 +109,9 @@ pnr:
 # Assembled design: sgof_top over the unit wrappers, each unit's routed netlist
 # and parasitics, an assumed wire between units, WC and BC. TOP_STA_RESULTS
 # names the flow folder that holds the unit layouts. TOP_STA_STAGE=synth takes
-# the synthesized unit netlists instead, with ideal wires inside the units.
+# the synthesized unit netlists instead, with ideal wires inside the units, and
+# TOP_STA_STAGE=mixed the routed netlist where a unit has one and the
+# synthesized netlist elsewhere.
 TOP_STA_RESULTS ?= build/flow_small
 TOP_STA_STAGE   ?= final
 TOP_STA_UNITS   ?= $(PNR_UNITS)

@@ -635,12 +635,32 @@ One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make
                                             outputs known after reset
 ==========================================  ==============================  ===========
 
+The unit layouts of the current RTL and constraint file that have finished
+are listed below, with slack in ps as read by ``syn/report.py`` and the peak
+memory of detailed routing. Their RTL files, flow configuration and
+constraint file are those of commit 7ab5e20 for the pyramid unit and ab26b07
+for the router and the rest of the iteration unit, unchanged since. They ran
+with two router threads (pyramid unit) or one, beside the CI run and other
+layouts at low priority.
+
+==========  ======  ======  ===============  ===============  =======  ======
+Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
+==========  ======  ======  ===============  ===============  =======  ======
+pyr         9,802   20      +1023.4 / +3.5   +1252.4 / +0.5   6.3 GB   pass
+route       2,107   0       +1052.5 / +15.9  +1240.5 / +3.8   2.6 GB   pass
+iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
+==========  ======  ======  ===============  ===============  =======  ======
+
+Every net of the three is routed with no DRC violation, and both supply nets
+reach every cell. The gradient unit was still in detailed routing when the
+runs were stopped, the iteration stage had reached global routing, the warp
+unit detailed placement and the register and sequencer units global
+placement, and the DMA unit was synthesized only.
+
 The unit layouts below were made on the RTL before every unit port was
 registered and with the earlier minimum port delays of 50 ps at both ends
-(section 7.2). The port changes and the new hold contract call for every unit
-to be laid out again, so none of these results stands for the current RTL,
-and no layout of the current RTL has finished yet. The unit layouts of that
-earlier RTL are listed below, with slack in ps at the slow (WC) and fast (BC) corners as
+(section 7.2), so none of them stands for the current RTL. They are listed
+below, with slack in ps at the slow (WC) and fast (BC) corners as
 read by ``syn/report.py`` from the timing run of each finished layout, and the
 peak memory of detailed routing. The units were run side by side on the
 8-core build machine with one or two router threads each, while the
@@ -735,6 +755,36 @@ repair, so the hold figures show only where the layouts must add delay, and
 they are not a result for the layout. The hold contract of section 7 makes
 each layout repair them, and the assembled run on the routed units is the
 check that they compose.
+
+A mixed run (``make top_sta TOP_STA_STAGE=mixed``) takes the routed netlist
+and parasitics of every unit that has finished its layout and the
+synthesized netlist of the rest. It was made with the router, the pyramid
+unit and the rest of the iteration unit routed on the current RTL and
+constraint file. Only the paths between two routed units are a layout
+result, and they are listed below, in ps.
+
+=================================  =====================  =====================  ================
+Pair of routed units               WC setup / hold        BC setup / hold        Result
+=================================  =====================  =====================  ================
+pyramid unit to router             +1,294.8 / >= +79.3    +1,646.7 / >= +13.0    pass
+router to pyramid unit             >= +1,559.5 / +30.6    >= +1,778.8 / -16.2    hold fails at BC
+router to rest of iteration unit   +1,334.6 / >= +79.3    +1,685.4 / >= +13.0    pass
+rest of iteration unit to router   +1,351.4 / >= +79.3    +1,683.1 / +12.2       pass
+=================================  =====================  =====================  ================
+
+The run lists the 20 worst pairs of units for each check and corner, most of
+them pairs with a synthesized unit, so a figure given as a lower bound is
+that of the last pair listed. The failing path runs from the credit return flop of the router
+(``pyr_lvl2.credit_ret``) to the credit return flop of the pyramid unit. The
+run takes the clock to the clock port of every unit at the same time, and
+the two layouts reach their flops through trees of different depth (the
+timing reports of the layouts give clock latencies at WC of 114 to 130 ps in
+the router and 136 to 209 ps in the pyramid unit). The hold contract of the
+port delays covers a difference of 50 ps between the flops from which the
+two units take their port clocks, and at BC the difference on this path is
+larger. The run has no clock tree above the units, which in a chip would
+balance their insertion delays. Whether the fix belongs in that model or in
+a larger skew budget of the contract is open.
 
 7.5 Unit ports
 --------------

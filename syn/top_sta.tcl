@@ -33,10 +33,11 @@ foreach corner $corners {
 # -----------------------------------------------------------------------------
 # Unit netlists and the top
 # -----------------------------------------------------------------------------
-switch $stage {
-  final   { set netlist_name 6_final.v }
-  synth   { set netlist_name 1_2_yosys.v }
-  default { error "top_sta: stage $stage is neither final nor synth" }
+# A mixed run takes the routed netlist of every unit that has one and the
+# synthesized netlist of the rest, so that the paths between routed units can
+# be timed before every unit is laid out
+if {[lsearch -exact {final synth mixed} $stage] < 0} {
+  error "top_sta: stage $stage is neither final, synth nor mixed"
 }
 
 set instances {}
@@ -57,9 +58,11 @@ if {[llength $instances] == 0} {
 # to one unit netlist only
 set units [lsort -unique [dict values $instances]]
 array set defined_by {}
+array set routed {}
 foreach unit $units {
   set folder $results/results/asap7/sgof_${unit}_$build/$variant
-  set netlist $folder/$netlist_name
+  set routed($unit) [expr {$stage eq "final" || ($stage eq "mixed" && [file exists $folder/6_final.v])}]
+  set netlist $folder/[expr {$routed($unit) ? "6_final.v" : "1_2_yosys.v"}]
   if {![file exists $netlist]} {
     error "top_sta: no layout netlist of unit $unit ($netlist)"
   }
@@ -74,7 +77,7 @@ foreach unit $units {
   }
   close $file
   read_verilog $netlist
-  puts "sgof_top netlist $unit $netlist"
+  puts "sgof_top netlist $unit $netlist routed $routed($unit)"
 }
 read_verilog $top_dir/sgof_top.v
 link_design sgof_top
@@ -82,7 +85,7 @@ link_design sgof_top
 # Extracted parasitics of each unit instance. The synthesized netlists have
 # none, so their nets inside the units are ideal.
 foreach {instance unit} $instances {
-  if {$stage eq "final"} {
+  if {$routed($unit)} {
     set spef $results/results/asap7/sgof_${unit}_$build/$variant/6_final.spef
     if {![file exists $spef]} {
       error "top_sta: no parasitics of unit $unit ($spef)"
