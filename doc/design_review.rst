@@ -15,7 +15,7 @@ through it and reported only faults they could show. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-12). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-13). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -316,3 +316,15 @@ listed below.
        another burst's last beat keeps its address.
      - ``make test``: ``slot_turn`` and the assertion ``a_inflight_room``,
        ``cycles_64x64_three_levels``
+   * - CL-13
+     - In the assembled run with the router, the pyramid unit and the rest of
+       the iteration unit routed, hold from the router's credit return flop
+       into the pyramid unit is -16.2 ps at BC. The run takes the clock to
+       every unit at the same time, and the pyramid unit's deeper clock tree
+       puts its flops more than the 50 ps of the hold contract behind the
+       router's.
+     - medium
+     - None yet. A model of the chip clock tree that balances the insertion
+       delays of the units, or a larger skew budget in the contract, is to
+       be chosen.
+     - ``make top_sta TOP_STA_STAGE=mixed``
