@@ -324,7 +324,10 @@ listed below.
        puts its flops more than the 50 ps of the hold contract behind the
        router's.
      - medium
-     - None yet. A model of the chip clock tree that balances the insertion
-       delays of the units, or a larger skew budget in the contract, is to
-       be chosen.
+     - The port delays of a unit are taken from the clock at one of its
+       flops, so the contract holds when the chip tree reaches those flops
+       of all units at the same time, as a chip tree balanced to the
+       insertion delay of each unit does. The assembled run now models that
+       tree with a buffer of assigned delay per unit, and checks that the
+       reference flops line up. The pair meets hold by 9.3 ps at BC.
      - ``make top_sta TOP_STA_STAGE=mixed``

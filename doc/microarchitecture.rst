@@ -575,10 +575,23 @@ side, because the units have not been placed together. Hold is checked with
 no wire between units, as for two abutting units. The run reports the worst
 setup and hold slack and TNS at both corners, the worst path of each and, for
 every pair of units joined by a path across a unit edge, the worst such path
-(the chip ports count as one unit). It leaves out a clock tree above the
-units (the clock is taken to reach the clock port of every unit at the same
-time), repeaters, slew degradation and coupling on the wires between units,
-and a reset tree for the chip. The extracted wire between a port and
+(the chip ports count as one unit). It leaves out repeaters, slew
+degradation and coupling on the wires between units, and a reset tree for
+the chip.
+
+The chip clock tree above the units is modelled as balanced to the port
+clock of every unit, the flop from which the unit's port delays are taken.
+The run finds that flop in each unit by the rule of the constraint file and
+checks it against the one named in the constraints that the layout wrote.
+It takes the clock arrival at each such flop from the unit's own tree, at WC
+(latest) and at BC (earliest), and gives every unit its own clock net from a
+buffer on the chip clock whose delay is the latest arrival of all units less
+the unit's own, with its output slew held at zero. It then checks that every
+reference flop gets the clock at the same time. Two units laid out apart then
+meet on the hold contract exactly as each assumed it. A real chip tree is
+balanced at one corner, and the difference between corners is left to the
+clock uncertainty. A unit taken from its synthesized netlist has no tree, so
+all of its flops get the clock at the latest arrival. The extracted wire between a port and
 the first cell behind it is not used on a net that crosses a unit edge, where
 the assumed wire replaces it.
 
@@ -760,31 +773,32 @@ A mixed run (``make top_sta TOP_STA_STAGE=mixed``) takes the routed netlist
 and parasitics of every unit that has finished its layout and the
 synthesized netlist of the rest. It was made with the router, the pyramid
 unit and the rest of the iteration unit routed on the current RTL and
-constraint file. Only the paths between two routed units are a layout
-result, and they are listed below, in ps.
+constraint file, listing every pair of units (``TOP_STA_PATHS=200``). Only
+the paths between two routed units are a layout result. They are listed
+below in ps, before and after the chip clock tree of section 7.2 was
+modelled.
 
-=================================  =====================  =====================  ================
-Pair of routed units               WC setup / hold        BC setup / hold        Result
-=================================  =====================  =====================  ================
-pyramid unit to router             +1,294.8 / >= +79.3    +1,646.7 / >= +13.0    pass
-router to pyramid unit             >= +1,559.5 / +30.6    >= +1,778.8 / -16.2    hold fails at BC
-router to rest of iteration unit   +1,334.6 / >= +79.3    +1,685.4 / >= +13.0    pass
-rest of iteration unit to router   +1,351.4 / >= +79.3    +1,683.1 / +12.2       pass
-=================================  =====================  =====================  ================
+=================================  =====================  =====================  =====================
+Pair of routed units               Hold WC / BC, before   Hold WC / BC, after    Setup WC / BC, after
+=================================  =====================  =====================  =====================
+router to pyramid unit             +30.6 / -16.2          +80.0 / +9.3           +1,528.6 / +1,785.5
+pyramid unit to router             >= +79.3 / >= +13.0    not listed             +1,541.8 / +1,776.4
+router to rest of iteration unit   >= +79.3 / >= +13.0    +118.4 / +29.2         +1,341.6 / +1,691.7
+rest of iteration unit to router   >= +79.3 / +12.2       +93.7 / +18.5          +1,338.7 / +1,670.3
+=================================  =====================  =====================  =====================
 
-The run lists the 20 worst pairs of units for each check and corner, most of
-them pairs with a synthesized unit, so a figure given as a lower bound is
-that of the last pair listed. The failing path runs from the credit return flop of the router
+A pair is not listed when every endpoint that it reaches has a worse path
+from another unit, because the run keeps one path per endpoint. The failing
+path before the model ran from the credit return flop of the router
 (``pyr_lvl2.credit_ret``) to the credit return flop of the pyramid unit. The
-run takes the clock to the clock port of every unit at the same time, and
-the two layouts reach their flops through trees of different depth (the
-timing reports of the layouts give clock latencies at WC of 114 to 130 ps in
-the router and 136 to 209 ps in the pyramid unit). The hold contract of the
-port delays covers a difference of 50 ps between the flops from which the
-two units take their port clocks, and at BC the difference on this path is
-larger. The run has no clock tree above the units, which in a chip would
-balance their insertion delays. Whether the fix belongs in that model or in
-a larger skew budget of the contract is open.
+run then took the clock to the clock port of every unit at the same time,
+while the layouts reach their port clock flops 123.1 ps (router) and
+172.5 ps (pyramid unit) after their clock ports at WC, and 64.5 and 90.0 ps
+at BC, so the pyramid unit's flops were 25.5 ps later at BC than the hold
+contract assumes. With the chip tree balanced to these flops the pair meets
+hold by 9.3 ps at BC. Paths into or out of a synthesized unit still miss
+hold by up to 2.4 ps at BC, because those netlists have no hold repair, and
+they are not a layout result.
 
 7.5 Unit ports
 --------------

@@ -435,6 +435,10 @@ def top_figures(log):
     wires = re.search(r"^sgof_top wires (\d+) load_pins (\d+)$", text, re.M)
     if not wire or not wires:
         raise ReportError(f"no wire model lines in {log}")
+    clocks = re.findall(r"^sgof_top clock (\S+) reference (\S+) WC (\S+) BC (\S+) chip_delay WC (\S+) BC (\S+) "
+                        r"balanced WC (\S+) BC (\S+)$", text, re.M)
+    if not clocks:
+        raise ReportError(f"no chip clock lines in {log}")
     rows = []
     for corner in CORNERS:
         for check in ("max", "min"):
@@ -451,12 +455,16 @@ def top_figures(log):
             rows.append({"corner": corner, "check": check, "worst": float(match.group(1)),
                          "tns": float(match.group(2)), "all": paths["all"][0],
                          "between": paths["between"]})
-    return rows, wire.groups(), wires.groups()
+    return rows, wire.groups(), wires.groups(), clocks
 
 
-def print_top(rows, wire, wires, stage):
+def print_top(rows, wire, wires, clocks, stage):
     print(f"Assembled design on the {stage} unit netlists, wire of {wire[0]} um between units "
           f"({wire[1]} fF and {wire[2]} ps a branch), {wires[0]} nets, {wires[1]} load pins, slack in ps")
+    print("Chip clock tree, ps: unit instance, clock at its reference flop WC / BC, chip delay WC / BC")
+    for instance, _, arrival_wc, arrival_bc, delay_wc, delay_bc, _, _ in clocks:
+        print(f"  {instance:26} {float(arrival_wc):7.2f} / {float(arrival_bc):6.2f}   "
+              f"{float(delay_wc):7.2f} / {float(delay_bc):6.2f}")
     for row in rows:
         between = row["between"][0]
         print(f"top_sta: {stage} {row['corner']} {CHECKS[row['check']]} worst {row['worst']:.2f} "
@@ -483,8 +491,8 @@ def main():
     parser.add_argument("--paths", help="write the endpoints under the slack margin here")
     args = parser.parse_args()
     if args.kind == "top":
-        rows, wire, wires = top_figures(pathlib.Path(args.work))
-        print_top(rows, wire, wires, args.variant)
+        rows, wire, wires, clocks = top_figures(pathlib.Path(args.work))
+        print_top(rows, wire, wires, clocks, args.variant)
         passed = all(row["worst"] >= 0 for row in rows)
         print(f"top_sta: {'pass' if passed else 'FAIL'}")
         return 0 if passed else 1

@@ -103,6 +103,110 @@ foreach {instance unit} $instances {
 read_sdc $sdc
 set_propagated_clock [all_clocks]
 
+# Owner of a cell pin: its unit instance, or top for a cell of sgof_top
+proc owner {pin} {
+  set name [lindex [split [get_full_name $pin] /] 0]
+  if {[dict exists $::instances $name]} {
+    return $name
+  }
+  return top
+}
+
+# -----------------------------------------------------------------------------
+# Chip clock tree
+# -----------------------------------------------------------------------------
+# A unit's port delays are measured from the clock at its reference flop, the
+# first edge-triggered flop that the constraint file finds in the unit. The
+# chip tree that joins the units is balanced to those flops, as a chip tree
+# is balanced to the insertion delay of each block, so that every reference
+# flop gets the clock at the same time. The run models it as a delay on the
+# chip clock net into each unit: the latest reference arrival of all units
+# less the unit's own, per corner. The slow corner gives the latest clock
+# arrival (arrival_max) and the fast corner the earliest (arrival_min); skew
+# between the corners of a real chip tree is left to the clock uncertainty.
+set reference_of {}
+foreach cell [all_registers -cells -edge_triggered] {
+  if {![string match DFF* [get_property $cell ref_name]]} {
+    continue
+  }
+  set instance [lindex [split [get_full_name $cell] /] 0]
+  if {[dict exists $instances $instance] && ![dict exists $reference_of $instance]} {
+    dict set reference_of $instance [get_pins [get_full_name $cell]/CLK]
+  }
+}
+set clock_arrival {}
+set clock_latest {WC 0.0 BC 0.0}
+foreach {instance unit} $instances {
+  if {![dict exists $reference_of $instance]} {
+    error "top_sta: no reference flop in unit instance $instance"
+  }
+  set pin [dict get $reference_of $instance]
+  # A layout names its reference flop in the constraints it writes
+  if {$routed($unit)} {
+    set file [open $results/results/asap7/sgof_${unit}_$build/$variant/6_final.sdc]
+    set found [regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} [read $file] -> layout_reference]
+    close $file
+    if {!$found || "$instance/$layout_reference" ne [get_full_name $pin]} {
+      error "top_sta: reference flop of $instance is [get_full_name $pin], its layout took [expr {$found ? $layout_reference : {none}}]"
+    }
+  }
+  foreach {corner property} {WC arrival_max_rise BC arrival_min_rise} {
+    set arrival [get_property $pin $property]
+    if {![string is double -strict $arrival]} {
+      error "top_sta: no clock arrival at [get_full_name $pin] ($arrival)"
+    }
+    dict set clock_arrival $instance $corner $arrival
+    if {$arrival > [dict get $clock_latest $corner]} {
+      dict set clock_latest $corner $arrival
+    }
+  }
+}
+# Each unit gets its own clock net from a buffer on the chip clock, whose
+# delay is assigned per corner and whose output slew is held at zero, so that
+# the unit's tree sees the clock as it did from the port
+set clock_net [get_nets -quiet [get_full_name [get_ports clk_i]]]
+set clock_cell [lindex [get_lib_cells -quiet */BUFx2_ASAP7_75t_R] 0]
+if {$clock_net eq {} || $clock_cell eq {}} {
+  error "top_sta: no chip clock net or no clock buffer cell"
+}
+foreach {instance unit} $instances {
+  set clock_pin [get_pins -quiet $instance/clk_i]
+  if {$clock_pin eq {}} {
+    error "top_sta: unit instance $instance has no clock port"
+  }
+  disconnect_pin $clock_net $clock_pin
+  set net [make_net sgof_chip_clock_$instance]
+  connect_pin $net $clock_pin
+  set buffer sgof_chip_clock_buffer_$instance
+  make_instance $buffer $clock_cell
+  connect_pin $clock_net [get_pins $buffer/A]
+  connect_pin $net [get_pins $buffer/Y]
+  foreach corner $corners {
+    set delay [expr {[dict get $clock_latest $corner] - [dict get $clock_arrival $instance $corner]}]
+    foreach check {-max -min} {
+      set_assigned_delay -cell -scene $corner $check -from [get_pins $buffer/A] -to [get_pins $buffer/Y] $delay
+      set_assigned_transition -scene $corner $check 0.0 [get_pins $buffer/Y]
+    }
+  }
+}
+
+# Every reference flop must now get the clock at the latest arrival
+foreach {instance unit} $instances {
+  set pin [dict get $reference_of $instance]
+  set balanced [list WC [get_property $pin arrival_max_rise] BC [get_property $pin arrival_min_rise]]
+  foreach corner $corners {
+    if {abs([dict get $balanced $corner] - [dict get $clock_latest $corner]) > 0.5} {
+      error "top_sta: reference flop of $instance gets the clock at [dict get $balanced $corner] at $corner"
+    }
+  }
+  puts [format "sgof_top clock %s reference %s WC %.2f BC %.2f chip_delay WC %.2f BC %.2f balanced WC %.2f BC %.2f" \
+    $instance [get_full_name $pin] \
+    [dict get $clock_arrival $instance WC] [dict get $clock_arrival $instance BC] \
+    [expr {[dict get $clock_latest WC] - [dict get $clock_arrival $instance WC]}] \
+    [expr {[dict get $clock_latest BC] - [dict get $clock_arrival $instance BC]}] \
+    [dict get $balanced WC] [dict get $balanced BC]]
+}
+
 # -----------------------------------------------------------------------------
 # Wires between units
 # -----------------------------------------------------------------------------
@@ -126,15 +230,6 @@ set branch_delay [expr {$wire_r * $wire_um * $branch_c / 2.0}]
 puts [format "sgof_top wire %.0f um %.4f kohm/um %.4f fF/um branch %.2f fF %.2f ps" \
   $wire_um $wire_r $wire_c $branch_c $branch_delay]
 
-# Owner of a cell pin: its unit instance, or top for a cell of sgof_top
-proc owner {pin} {
-  set name [lindex [split [get_full_name $pin] /] 0]
-  if {[dict exists $::instances $name]} {
-    return $name
-  }
-  return top
-}
-
 set boundary {}
 set wires 0
 set load_pins 0
@@ -144,7 +239,7 @@ foreach net [get_nets *] {
     error "top_sta: net [get_full_name $net] has [llength $drivers] drivers"
   }
   set driver [lindex $drivers 0]
-  if {$driver eq {} || [$driver is_top_level_port]} {
+  if {$driver eq {} || [$driver is_top_level_port] || [string match sgof_chip_clock_* [get_full_name $net]]} {
     continue
   }
   set home [owner $driver]
