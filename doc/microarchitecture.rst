@@ -711,6 +711,44 @@ with the separate macro clock tree, on which the gradient unit missed hold at
 BC by 3.5 ps and the warp unit left two buffers without a ground connection
 (design review, CL-6 and CL-7).
 
+The DMA unit of the current RTL synthesizes to 53,818 cells with 10,318
+flop bits and 23 register-file macros (flow synthesis of the 320/2/3
+wrapper). Its cells are listed below by function, from a synthesis that
+keeps every module (54,800 cells, because nothing is optimized across the
+extra boundaries).
+
+==============================================  ======  =========  ======
+Function                                        Cells   Flop bits  Share
+==============================================  ======  =========  ======
+Beat and element prefetch of the buffers (8)    13,678  2,704      25.0 %
+Burst walkers (5)                               10,530  1,640      19.2 %
+Read and write channel logic (5)                7,474   953        13.6 %
+Burst address FIFOs of the read channels (2)    3,334   608        6.1 %
+RAM wrappers (9)                                3,254   928        5.9 %
+Command registers (6)                           3,168   942        5.8 %
+Skid buffers (6)                                2,945   742        5.4 %
+Error slots                                     2,347   365        4.3 %
+AXI channel registers and arbiters              2,189   414        4.0 %
+W and B order FIFOs                             2,127   386        3.9 %
+Buffer pointers and space                       1,878   236        3.4 %
+Fill port                                       1,836   411        3.4 %
+==============================================  ======  =========  ======
+
+No array of the unit held in flops is larger than 512 bits. The four large
+buffers and the fill port's burst queue are already register-file macros
+behind the RAM wrapper. The largest flop arrays are the three-entry
+prefetch of each write beat buffer (432 bits), which turns the registered
+macro read into a head that gives one beat per clock, the three-entry
+prefetch of each read beat buffer (384 bits), the error slot addresses
+(320 bits, several written in one cycle) and the burst address FIFO of each
+read channel (288 bits, read in the cycle of its R beat). The six command
+registers (930 bits together) are separate registers that can all be
+written in one cycle. Two savings were found and not made, because they
+change RTL that is being laid out. By a reading of the code, the buffers
+never use the hold register of the RAM wrapper (a synthesis without it has
+2,844 fewer cells, and no equivalence check was run), and the fill port's
+command register keeps 90 bits that are never read.
+
 The clock tree now takes the macro clock pins into the register tree. With
 the stock arguments CTS built a separate tree for the macro clock pins,
 balanced at WC, whose long wires left the line RAMs of the gradient unit up
