@@ -632,16 +632,17 @@ RAM               Tiling                          Area um2    Before um2
 7.4 Results
 -----------
 
-The figures below were measured with the make target named in each row. The
-synthesis figures were measured on the RTL before the unit ports were
-registered on both sides, and the gate-level job on the current RTL.
+The figures below were measured on the current RTL with the make target
+named in each row. Registering the unit ports on both sides added 12,073
+cells to the default build (426,567 before) and raised its setup slack from
++364.9 ps.
 
 ==========================================  ==============================  ===========
 Figure                                      Result                          Make target
 ==========================================  ==============================  ===========
-Cells, default build                        426,567                         make synth
+Cells, default build                        438,640                         make synth
 RAM macros, default build                   171, 79,728 um2 outline         make synth
-Setup slack, default build, slow corner     +364.9 ps, no endpoint under    make synth
+Setup slack, default build, slow corner     +435.3 ps, no endpoint under    make synth
                                             208 ps
 One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make gate
                                             matches the model, control

@@ -110,8 +110,8 @@ Each figure below names the make target that measured it.
 | Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
-| Cells, RAM macros and macro outline area, default build | | 426,567 cells, 171 macros, 79,728 um2 | | `make synth` |
-| Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +364.9 ps, no endpoint under 208 ps | yes | `make synth` |
+| Cells, RAM macros and macro outline area, default build | | 438,640 cells, 171 macros, 79,728 um2 | | `make synth` |
+| Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +435.3 ps, no endpoint under 208 ps | yes | `make synth` |
 | Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass on the current RTL: pyramid unit, router, rest of the iteration unit; the other six not finished (see known issues, Layout) | no | `make pnr` |
 | Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
@@ -123,10 +123,8 @@ Since then the unit ports gained registers, the APB response comes from flops
 with one wait state, line fills got a bounded wait on the AR channel, the
 descriptor check issues one buffer product a clock and a pyramid stage of
 even height runs no replicated row. `make perf` was not run on the current
-RTL, so the perf rows are not measured on it. The synthesis figures of the
-default build were measured on the RTL before the port changes and were not
-run again. The test, coverage, proof, mutant, gate-level and assembled-design
-figures were measured on the current RTL.
+RTL, so the perf rows are not measured on it. The synthesis, test, coverage, proof, mutant, gate-level and
+assembled-design figures were measured on the current RTL.
 
 ## Known issues
 
