@@ -2921,9 +2921,12 @@ module sgof_tb;
 
   // irq_o is registered from IRQ_STATUS, which is written at the end of the
   // completion cycle, so irq_o is first high two cycles after that cycle
-  localparam int unsigned IrqLag     = 2;
+  localparam int unsigned IrqLag      = 2;
+  localparam int          SweepReach  = 2;
+
+  // Cycles from the R beat or B handshake of an error response to its latch
   localparam int          ErrorLatchR = 4;
-  localparam int          SweepReach = 2;
+  localparam int          ErrorLatchB = 4;
 
   // Start cycle of a job from its irq_o rise and CPL_CYCLES, which counts the
   // start and completion cycles
@@ -3046,9 +3049,14 @@ module sgof_tb;
   localparam int ActPush  = 1;
   localparam int ActAbort = 2;
 
-  // A job from reset that gets SLVERR on an I1 read half way down level 0,
-  // with a push or an abort placed at offset from its push. The error
-  // response comes back error_at cycles after the push.
+  // Error response of the failure sweeps, set from the plusargs
+  string      failure_channel = "r";
+  logic [1:0] failure_resp    = 2'b10;
+
+  // A job from reset that gets an error response half way down level 0, on
+  // an I1 read (R) or a flow write (B), with a push or an abort placed at
+  // offset from its push. The R beat or B handshake that carries the error
+  // comes error_at cycles after the push.
   task automatic failure_run(int action, longint unsigned offset, output bit refused, output int result,
                              output longint unsigned error_at);
     /* verilator no_inline_task */
@@ -3058,21 +3066,36 @@ module sgof_tb;
     int unsigned     row_bytes;
     longint unsigned called;
     longint unsigned push_access;
+    bit              fired;
+    longint unsigned error_cycle;
+    logic [31:0]     error_addr;
     logic            busy;
     logic            hold;
     int              queued;
     int              records;
     reset_dut(4);
     clocks(2);
-    i1_region(desc, 0, start, stride, rows, row_bytes);
-    u_mem.inj_r_resp     = 2'b10;
-    u_mem.inj_r_lo       = 33'(start);
-    u_mem.inj_r_hi       = 33'(start + stride * rows);
-    u_mem.inj_r_nth      = (rows / 2) * bursts_per_row(row_bytes) + 1;
-    u_mem.inj_r_ids      = 'b001;
-    u_mem.inj_r_on       = 1'b1;
+    u_mem.inj_r_on       = 1'b0;
+    u_mem.inj_b_on       = 1'b0;
     u_mem.quiet_from_ext = 0;
+    if (failure_channel == "r") begin
+      i1_region(desc, 0, start, stride, rows, row_bytes);
+      u_mem.inj_r_resp = failure_resp;
+      u_mem.inj_r_lo   = 33'(start);
+      u_mem.inj_r_hi   = 33'(start + stride * rows);
+      u_mem.inj_r_nth  = (rows / 2) * bursts_per_row(row_bytes) + 1;
+      u_mem.inj_r_ids  = 'b001;
+      u_mem.inj_r_on   = 1'b1;
+    end else begin
+      flow_region(desc, 0, start, stride, rows, row_bytes);
+      u_mem.inj_b_resp = failure_resp;
+      u_mem.inj_b_lo   = 33'(start);
+      u_mem.inj_b_hi   = 33'(start + stride * rows);
+      u_mem.inj_b_nth  = (rows / 2) * bursts_per_row(row_bytes) + 1;
+      u_mem.inj_b_on   = 1'b1;
+    end
     u_mem.inj_r_arm++;
+    u_mem.inj_b_arm++;
     clocks(2);
 
     set_windows(desc, 1'b0);
@@ -3092,15 +3115,18 @@ module sgof_tb;
     end
 
     wait_record();
-    if (!u_mem.inj_r_fired || u_mem.inj_r_cycle == 0) $fatal(1, "failure sweep: the error response never came");
-    error_at = u_mem.inj_r_cycle - push_access;
+    fired       = failure_channel == "r" ? u_mem.inj_r_fired : u_mem.inj_b_fired;
+    error_cycle = failure_channel == "r" ? u_mem.inj_r_cycle : u_mem.inj_b_cycle;
+    error_addr  = failure_channel == "r" ? u_mem.inj_r_addr[31:0] : u_mem.inj_b_addr[31:0];
+    if (!fired || error_cycle == 0) $fatal(1, "failure sweep: the error response never came");
+    error_at = error_cycle - push_access;
     expect_idle_bus("failure sweep");
     pop_record();
     result = int'(cpl_info[18:16]);
     if (cpl_info[15:0] !== desc[DTag][15:0] || (result != ResBusError && result != ResAborted) ||
-        cpl_addr !== (result == ResBusError ? u_mem.inj_r_addr[31:0] : 32'h0)) begin
+        cpl_addr !== (result == ResBusError ? error_addr : 32'h0)) begin
       $fatal(1, "failure sweep: record tag 0x%04h result %0d address 0x%08h, the error was at 0x%08h",
-             cpl_info[15:0], result, cpl_addr, u_mem.inj_r_addr[31:0]);
+             cpl_info[15:0], result, cpl_addr, error_addr);
     end
     read_status(busy, hold, queued, records);
     if (busy || !hold || queued != 0 || records != 0) begin
@@ -3119,6 +3145,7 @@ module sgof_tb;
     expect_status(1'b0, 1'b0, 0, 0, "failure sweep after the clear");
     if (u_mem.handshakes != stat_handshakes) $fatal(1, "failure sweep: a job ran after the clear");
     u_mem.inj_r_on       = 1'b0;
+    u_mem.inj_b_on       = 1'b0;
     u_mem.quiet_from_ext = 0;
   endtask
 
@@ -3130,6 +3157,9 @@ module sgof_tb;
 
   task automatic test_failure_latch_sweep();
     /* verilator no_inline_task */
+    string           response;
+    int              latch;
+    string           beat;
     bit              refused;
     int              result;
     longint unsigned error_at;
@@ -3138,11 +3168,21 @@ module sgof_tb;
     int              last_aborted;
     bit              refusals[int];
     int              results[int];
+    bit              hit[int];
     string           verdict;
     load_case();
+    if (!$value$plusargs("err_channel=%s", failure_channel)) $fatal(1, "test: +err_channel=r|b is missing");
+    if (!$value$plusargs("err_resp=%s", response)) $fatal(1, "test: +err_resp=slverr|decerr is missing");
+    if (failure_channel != "r" && failure_channel != "b") $fatal(1, "test: +err_channel=%s", failure_channel);
+    if (response != "slverr" && response != "decerr") $fatal(1, "test: +err_resp=%s", response);
+    failure_resp = response == "decerr" ? 2'b11 : 2'b10;
+    latch        = failure_channel == "r" ? ErrorLatchR : ErrorLatchB;
+    beat         = failure_channel == "r" ? "R beat" : "B handshake";
+
     failure_run(ActNone, 0, refused, result, reference);
     if (result != ResBusError) $fatal(1, "failure sweep: the reference run ended %0d", result);
-    $display("failure sweep: the error response comes %0d cycles after the push", reference);
+    $display("failure sweep: %s on %s, the %s comes %0d cycles after the push", response, failure_channel, beat,
+             reference);
 
     for (int delta = FailureFirst; delta <= FailureLast; delta++) begin
       failure_run(ActPush, reference + longint'(delta), refused, result, error_at);
@@ -3151,8 +3191,9 @@ module sgof_tb;
       failure_run(ActAbort, reference + longint'(delta), refused, result, error_at);
       if (error_at != reference) $fatal(1, "failure sweep: the error came at push + %0d, not %0d", error_at, reference);
       results[delta] = result;
+      hit[delta]     = 1'b1;
       verdict        = refusals[delta] ? "refused" : "accepted";
-      $display("failure sweep: %0d cycles from the error response a push is %s and an abort ends %0d", delta, verdict,
+      $display("failure sweep: %0d cycles from the %s a push is %s and an abort ends %0d", delta, beat, verdict,
                results[delta]);
     end
 
@@ -3160,30 +3201,28 @@ module sgof_tb;
     last_aborted  = FailureFirst - 1;
     for (int delta = FailureLast; delta >= FailureFirst; delta--) if (refusals[delta]) first_refused = delta;
     for (int delta = FailureFirst; delta <= FailureLast; delta++) if (results[delta] == ResAborted) last_aborted = delta;
+    $display("failure sweep: pushes are refused from %0d cycles after the %s, aborts end ABORTED up to %0d",
+             first_refused, beat, last_aborted);
+
+    // The datasheet figure decides every run, ahead of the derived latch
     for (int delta = FailureFirst; delta <= FailureLast; delta++) begin
-      if (refusals[delta] != (delta >= first_refused)) begin
-        $fatal(1, "failure sweep: a push %0d cycles from the error response was accepted, one at %0d was refused",
-               delta, first_refused);
+      if (refusals[delta] != (delta >= latch)) begin
+        $fatal(1, "failure sweep: a push %0d cycles from the %s was %s, the latch falls at %0d",
+               delta, beat, refusals[delta] ? "refused" : "accepted", latch);
       end
-      if ((results[delta] == ResAborted) != (delta <= last_aborted)) begin
-        $fatal(1, "failure sweep: an abort %0d cycles from the error response ended %0d, one at %0d ended ABORTED",
-               delta, results[delta], last_aborted);
+      if ((results[delta] == ResAborted) != (delta <= latch)) begin
+        $fatal(1, "failure sweep: an abort %0d cycles from the %s ended %0d, the latch falls at %0d",
+               delta, beat, results[delta], latch);
       end
     end
-    if (first_refused - 1 < FailureFirst || first_refused + 1 > FailureLast) begin
-      $fatal(1, "failure sweep: the first refused push, %0d cycles from the error response, leaves the window",
-             first_refused);
+    for (int delta = latch - 1; delta <= latch + 1; delta++) begin
+      if (!hit.exists(delta)) $fatal(1, "failure sweep: no run %0d cycles from the %s", delta, beat);
     end
     if (first_refused != last_aborted) begin
-      $fatal(1, "failure sweep: pushes are refused from %0d cycles after the error response, but aborts end ABORTED up to %0d",
-             first_refused, last_aborted);
+      $fatal(1, "failure sweep: pushes are refused from %0d cycles after the %s, but aborts end ABORTED up to %0d",
+             first_refused, beat, last_aborted);
     end
-    if (first_refused < 0) $fatal(1, "failure sweep: pushes are refused before the error response");
-    $display("failure sweep: the failure is latched %0d cycles after the error response at the port", first_refused);
-    if (first_refused != ErrorLatchR) begin
-      $fatal(1, "failure sweep: the failure is latched %0d cycles after the R beat, the datasheet gives %0d",
-             first_refused, ErrorLatchR);
-    end
+    $display("failure sweep: the failure is latched %0d cycles after the %s", first_refused, beat);
   endtask
 
   // ===========================================================================
