@@ -1778,9 +1778,12 @@ module sgof_tb;
     push();
     while (!u_mem.inj_b_fired) @(posedge clk);
     reg_write(RegCtrl, ctrl, expect_err);
-    abort_cycle          = u_mem.cycle;
+
+    // The cycle comes from the APB monitor, because u_mem.cycle has already
+    // moved one cycle past the PREADY cycle when the write returns
+    abort_cycle          = ctrl_access_cycle;
     u_mem.quiet_from_ext = abort_cycle + u_mem.quiet_slack;
-    $display("abort: accepted at cycle %0d, %0d cycles after the push", abort_cycle, abort_cycle - push_cycle);
+    $display("abort: written in cycle %0d", abort_cycle);
   endtask
 
   task automatic test_abort();
@@ -3207,8 +3210,9 @@ module sgof_tb;
     // The datasheet figure decides every run, ahead of the derived latch
     for (int delta = FailureFirst; delta <= FailureLast; delta++) begin
       if (refusals[delta] != (delta >= latch)) begin
-        $fatal(1, "failure sweep: a push %0d cycles from the %s was %s, the latch falls at %0d",
-               delta, beat, refusals[delta] ? "refused" : "accepted", latch);
+        verdict = refusals[delta] ? "refused" : "accepted";
+        $fatal(1, "failure sweep: a push %0d cycles from the %s was %s, the latch falls at %0d", delta, beat,
+               verdict, latch);
       end
       if ((results[delta] == ResAborted) != (delta <= latch)) begin
         $fatal(1, "failure sweep: an abort %0d cycles from the %s ended %0d, the latch falls at %0d",
