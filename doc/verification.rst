@@ -661,6 +661,14 @@ the test line gives ``+max_cycles``. Every pass writes as it goes, so a job
 that is queued or active while no W beat is seen for 50,000 cycles ends the
 run earlier, whether the bus is still or busy with reads.
 
+The bus model checks the quiet window after a failure (Sungrebe-OF Interface
+Datasheet, section 4.2). It ends the run when a read or write burst starts
+six or more cycles after the first R beat that carries the injected error,
+the B handshake that carries it, or the PREADY cycle of an abort write, which
+the testbench takes from its APB monitor. ``+quiet_slack=N`` moves the limit
+to N cycles. No test of the lists sets it, and it serves only to measure how
+many cycles the design has to spare.
+
 With ``+flow_dump=<file>`` the testbench writes the level-0 flow of the last
 job, read back from memory, one pixel a line in raster order as eight hex
 digits (v in bits 31:16, u in bits 15:0). A test line with ``post=<args>``
@@ -726,9 +734,9 @@ passing simulation, and the test fails if the script fails or is missing.
    * - Requests swept across a start, a completion or a failure latch
      - a push with four queued across the start of a job, an abort across
        the completion cycle, and a push and an abort across the latch of a
-       SLVERR on R (section 5.5)
+       SLVERR on R and of a SLVERR and a DECERR on B (section 5.5)
      - ``push_sweep_across_start``, ``abort_sweep_across_completion``,
-       ``failure_latch_sweep_r_slverr``
+       ``failure_latch_sweep_*``
    * - Interrupts
      - enable, mask, W1C
      - ``interrupts``
@@ -1207,16 +1215,15 @@ below.
      - The completion cycle less CPL_CYCLES, plus one.
    * - Failure latch of a bus error
      - The first cycle in which a push is refused and the last in which an
-       abort ends the job ABORTED. The two sweeps must agree, and the latch
-       must not come before the R beat that carries SLVERR.
+       abort ends the job ABORTED. The two sweeps must agree.
 
 Each sweep replays one run from reset with the request moved by one cycle,
 two cycles either side of the derived cycle for a start or a completion, and
-from two cycles before to eight after the SLVERR beat for a failure. A
-reference run without the request gives the cycle, and every later run whose
-ports still show it must give the same one. The runs one cycle before, in
-and after the derived cycle must all be present. The outcomes are listed
-below.
+from two cycles before to eight after the R beat or B handshake of the error
+response for a failure. A reference run without the request gives the cycle,
+and every later run whose ports still show it must give the same one. The
+runs one cycle before, in and after the derived cycle must all be present.
+The outcomes are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -1238,8 +1245,13 @@ below.
        no job runs after the clear. A push in the latch cycle or later is
        refused with PSLVERR and STICKY bit 1. An abort up to the latch cycle
        gives ABORTED with address zero, and a later one leaves BUS_ERROR with
-       the address of the failing burst. The latch falls four cycles after
-       the R beat that carries SLVERR, as the datasheet states.
+       the address of the failing burst. The error is a SLVERR on an I1 read
+       half way down level 0, and the latch falls four cycles after the R
+       beat that carries it, as the datasheet states.
+   * - ``failure_latch_sweep_b_slverr``, ``failure_latch_sweep_b_decerr``
+     - The same outcomes for a SLVERR or a DECERR on the B response of a
+       flow write half way down level 0. The latch falls four cycles after
+       the B handshake, as the datasheet states.
 
 ``push_at_start_queue_full`` and ``abort_at_completion`` check the first two
 cases with fewer runs. The first takes the start of a job from idle as the
@@ -1248,6 +1260,10 @@ or two cycles. The second starts aborts in the six cycles before ``irq_o``
 rises and allows the first ignored one to lie one or two cycles before it.
 ``abort_push_in_latch_cycle`` writes the push and the abort in one transfer,
 which meets the latch of the abort.
+
+The failure sweeps check the outcome of every run against the latch cycle
+that the datasheet states, and only then compare it with the derived cycle,
+so a latch one cycle early or late fails in the run that meets it.
 
 6 Cover points
 ==============
@@ -1455,14 +1471,6 @@ testbench.
 
 No test of the lists fails, and the known-issue list of the test runner is
 empty.
-
-The Sungrebe-OF Interface Datasheet gives the latency from an error response
-at the AXI port to the failure latch (section 4.2).
-``failure_latch_sweep_r_slverr`` checks it for SLVERR on R, four cycles from
-the R beat. The four cycles from a B handshake are not checked at the chip
-ports. The DMA testbench checks that the DMA reports an error exactly two
-cycles after its R or B handshake, but no test measures the path from a B
-handshake to the latch end to end.
 
 The breakdown of section 5.3 found the cost listed below, which the
 Sungrebe-OF Microarchitecture did not state. The RTL now frees a read slot a
