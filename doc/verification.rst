@@ -666,8 +666,11 @@ Datasheet, section 4.2). It ends the run when a read or write burst starts
 six or more cycles after the first R beat that carries the injected error,
 the B handshake that carries it, or the PREADY cycle of an abort write, which
 the testbench takes from its APB monitor. ``+quiet_slack=N`` moves the limit
-to N cycles. No test of the lists sets it, and it serves only to measure how
-many cycles the design has to spare.
+to N cycles, and a value above six ends the run, so that a test line cannot
+loosen the check. No test of the lists sets it, and it serves only to
+measure how many cycles the design has to spare. The R path has the least
+to spare at a bus latency of one cycle, so ``bus_error_r_slverr_l2`` and
+``bus_error_r_slverr_later_l0`` are also run at that latency.
 
 With ``+flow_dump=<file>`` the testbench writes the level-0 flow of the last
 job, read back from memory, one pixel a line in raster order as eight hex

@@ -1278,7 +1278,11 @@ module sgof_tb;
     if ($test$plusargs("axi_trace")) u_mem.trace = 1'b1;
     if ($test$plusargs("interleave")) u_mem.interleave = 1'b1;
     if ($value$plusargs("max_cycles=%d", value)) max_cycles = value;
-    if ($value$plusargs("quiet_slack=%d", value)) u_mem.quiet_slack = value;
+    // a test may tighten the quiet window to measure its margin, never loosen it
+    if ($value$plusargs("quiet_slack=%d", value)) begin
+      if (value > 6) $fatal(1, "quiet_slack=%0d is looser than the datasheet's six cycles", value);
+      u_mem.quiet_slack = value;
+    end
 
     // one idle cycle between APB transfers unless a test asks for none
     u_apb.idle_cycles = 1;

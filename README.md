@@ -141,8 +141,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
 | Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. |
 | Unit ports | Every unit port toward another unit is registered on both sides and passes the port audit (`syn/port_audit.sh`, microarchitecture, section 7.5). On the chip side `pready_o` is a flop gated with `rst_ni`, so that PREADY is low in every reset cycle, and the AXI VALID and READY outputs are gated the same way. Five inputs are at the limit of four gate levels (four of the rest of the iteration unit and `pass_start_i` of the warp unit), so another synthesis could put them past it. |
-| Failure latch from B | The datasheet states that an error response is latched four cycles after the R beat or the B handshake that carries it (section 4.2). `failure_latch_sweep_r_slverr` checks the R figure at the chip ports. The B figure rests on the DMA testbench, which checks that the DMA reports an error two cycles after its B handshake, and no test measures it end to end. |
-| Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write. The abort and bus-error tests check this in the memory model in every run and pass, but the cycles left to spare on the R error path of the merged RTL were not measured. |
+| Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened by hand (`+quiet_slack`), the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. The microarchitecture allows the R stop path all five cycles, and no test reaches that worst case. The margin figures were measured once by hand and are not a CI check. |
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
 | Assembled-design timing | `make top_sta` needs the routed netlist and parasitics of every unit, so it has not run on layouts. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). A mixed run (`make top_sta TOP_STA_STAGE=mixed`) with the three routed units (router, pyramid unit, rest of the iteration unit) and the synthesized netlists of the rest gives, between two routed units, setup of at least +1,338.7 ps at WC and +1,670.3 ps at BC and hold of at least +80.0 ps at WC and +9.3 ps at BC. The run models the chip clock tree as balanced to the flop from which each unit takes its port delays (microarchitecture, section 7.2). Before that model it took the clock to every unit at the same time and gave -16.2 ps of hold at BC from the router into the pyramid unit, whose tree is deeper. Paths into or out of a synthesized unit miss hold by up to 2.4 ps at BC, because those netlists have no hold repair, and are not a layout result. |
 | Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build. |
