@@ -395,8 +395,7 @@ figure assumes. The table below lists the measured first-pass cycles per
 pixel of the warp unit at 100-cycle fill latency. The first two rows use the
 coarse flow that the bit-exact model computes for two scenes at 1280x800
 (``make perf``, tests ``warp_flow_perf_rotate_4deg`` and
-``warp_flow_perf_noise_pair``), and were measured before the port registers
-were added and not run again since. The last two use random flow over a band of
+``warp_flow_perf_noise_pair``). The last two use random flow over a band of
 16 or 64 rows in a 640x48 frame at level 0 and a 320x48 frame at level 1
 (``make test``, tests ``warp_rough_cycles``, ``warp_level1_rough_cycles`` and
 ``warp_rough_wide_cycles``).
@@ -404,8 +403,8 @@ were added and not run again since. The last two use random flow over a band of
 ==========================  =======  =======  =======
 Flow                        Level 0  Level 1  Level 2
 ==========================  =======  =======  =======
-rotation 4 deg              1.049    1.078    1.068
-independent noise frames    1.035    1.077    1.068
+rotation 4 deg              1.049    1.078    1.074
+independent noise frames    1.035    1.078    1.074
 random, 16-row band         1.047    1.094    --
 random, 64-row band         2.951    --       --
 ==========================  =======  =======  =======

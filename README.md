@@ -91,10 +91,10 @@ Each figure below names the make target that measured it.
 
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
-| Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.82 M | yes | `make perf` (perf_translate) |
+| Cycles per frame pair, 1280x800, 3 levels, 16 iterations, 100-cycle read latency, translation | 6.5 M | 3.81 M | yes | `make perf` (perf_translate) |
 | Same, 4-degree rotation | 6.5 M | 3.83 M | yes | `make perf` (perf_rotate_4deg) |
 | Same, independent noise frames | 6.5 M | 3.82 M | yes | `make perf` (perf_noise_pair) |
-| Same, the four fixed accuracy scenes | 6.5 M | 3.82 M each | yes | `make perf` (perf_acc_translate, perf_acc_rotate, perf_acc_zoom, perf_acc_mixed) |
+| Same, the four fixed accuracy scenes | 6.5 M | 3.81 to 3.82 M | yes | `make perf` (perf_acc_translate, perf_acc_rotate, perf_acc_zoom, perf_acc_mixed) |
 | DRAM bytes per level-0 pixel, 16 iterations, each scene above | 48 | 42.87 to 43.29 | yes | `make perf` |
 | DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 11.38 | yes | `make perf` (perf_bytes_8_iters) |
 | Mean endpoint error of the model against float64, fixed scenes, 1280x800 | 0.03 px | 0.0049 to 0.0050 px | yes | `make test` (model_accuracy) |
@@ -116,15 +116,11 @@ Each figure below names the make target that measured it.
 | Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
-The perf figures were measured two rounds of changes ago, with the
-simulation models built without C++ optimization (`--opt=-O0`), which changes
-no cycle or byte count, and every perf run matched the model word for word.
-Since then the unit ports gained registers, the APB response comes from flops
-with one wait state, line fills got a bounded wait on the AR channel, the
-descriptor check issues one buffer product a clock and a pyramid stage of
-even height runs no replicated row. `make perf` was not run on the current
-RTL, so the perf rows are not measured on it. The synthesis, test, coverage, proof, mutant, gate-level and
-assembled-design figures were measured on the current RTL.
+Every figure of the table was measured on the current RTL with the make
+target that it names. `make perf` ran with the simulation models built
+without C++ optimization (`--opt=-O0`), which changes no cycle or byte count,
+and every perf run matched the model word for word (11 passed, 0 failed,
+5,696 s with two workers).
 
 ## Known issues
 
