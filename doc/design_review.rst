@@ -15,7 +15,7 @@ through it and reported only faults they could show. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-13). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-14). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -240,7 +240,7 @@ listed below.
        that feed them at BC.
      - medium
      - One clock tree for macro and register clock pins.
-     - ``make pnr``: gradient unit
+     - ``make pnr``: gradient unit (still fails by 1.66 ps, CL-14)
    * - CL-7
      - Two buffers of the warp unit layout sat in a channel between two
        macros side by side that no ground strap crosses, because the grid
@@ -331,3 +331,16 @@ listed below.
        tree with a buffer of assigned delay per unit, and checks that the
        reference flops line up. The pair meets hold by 9.3 ps at BC.
      - ``make top_sta TOP_STA_STAGE=mixed``
+   * - CL-14
+     - With one clock tree for macro and register clock pins (CL-6), the
+       gradient unit layout still misses hold at BC by 1.66 ps, from
+       ``beat_in_sample[27]`` into data input 13 of the sample row macro.
+       The macro's clock pin hangs from a fourth-level clock buffer through
+       66.9 ps of wire, so it gets the clock 29.7 ps after the feeding flop
+       in the path's timing report, more than the flow's hold repair made up.
+     - medium
+     - Not fixed. The unit has had the two layout attempts allowed to each
+       unit; the fixes left are a flop for the RAM inputs placed beside the
+       macro, or a tree that balances the macro pins against their feeding
+       flops. Listed in the README's known issues (Layout).
+     - ``make pnr``: gradient unit (fails)

@@ -651,10 +651,10 @@ One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make
 The unit layouts of the current RTL and constraint file that have finished
 are listed below, with slack in ps as read by ``syn/report.py`` and the peak
 memory of detailed routing. Their RTL files, flow configuration and
-constraint file are those of commit 7ab5e20 for the pyramid unit and ab26b07
-for the router and the rest of the iteration unit, unchanged since. They ran
-with two router threads (pyramid unit) or one, beside the CI run and other
-layouts at low priority.
+constraint file are those of commit 7ab5e20 for the pyramid and gradient
+units, ab26b07 for the router and the rest of the iteration unit and b87b643
+for the register unit, unchanged since. They ran with one or two router
+threads, beside the CI run and other layouts at low priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
 Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
@@ -662,13 +662,27 @@ Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
 pyr         9,802   20      +1023.4 / +3.5   +1252.4 / +0.5   6.3 GB   pass
 route       2,107   0       +1052.5 / +15.9  +1240.5 / +3.8   2.6 GB   pass
 iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
+regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
+grad        20,905  6       +552.2 / +38.9   +1171.7 / -1.7   7.5 GB   fail
 ==========  ======  ======  ===============  ===============  =======  ======
 
-Every net of the three is routed with no DRC violation, and both supply nets
-reach every cell. The gradient unit was still in detailed routing when the
-runs were stopped, the iteration stage had reached global routing, the warp
-unit detailed placement and the register and sequencer units global
-placement, and the DMA unit was synthesized only.
+Every net of the five is routed with no DRC violation, and both supply nets
+reach every cell. The register unit (2,155 um2 of cells) routed with one
+thread in a flow of 3.2 h, and the gradient unit with two threads in 3.8 h.
+
+The gradient unit misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path,
+from the flop ``beat_in_sample[27]`` to data input 13 of its 32x46 sample
+row macro (``u_sample_row``), on one clock tree for macro and register
+clock pins (design review, CL-6 and CL-14). Its earlier finished layout, on
+a separate macro tree, missed by 3.5 ps, so the unit has had the two
+attempts that the layout work allows each unit. The cause is
+still skew at the macro: its clock pin hangs from a fourth-level clock
+buffer through a wire of 66.9 ps, and the timing report of the path puts
+the clock at the macro at 153.1 ps against 123.4 ps at the flop that feeds
+it, which the hold repair of the flow did not make up. The fixes left are a
+flop for the RAM inputs placed beside the macro, or a clock tree that
+balances the macro pins against the flops that feed them. Neither was
+tried.
 
 The unit layouts below were made on the RTL before every unit port was
 registered and with the earlier minimum port delays of 50 ps at both ends
