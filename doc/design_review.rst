@@ -9,9 +9,9 @@ Sungrebe-OF Design Review
 1 Findings
 ==========
 
-The architecture was reviewed before design work by reviewers who had no part
-in it, from the requirements and the plan alone. They worked concrete cases
-through it and reported only faults they could show. A second review of the
+The architecture was reviewed before design work, from the requirements and
+the plan alone, by working concrete cases through it, and only faults that a
+case could show were kept. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
@@ -32,7 +32,8 @@ listed below.
        With four row slots the cache thrashes, giving about 7.8 M cycles and
        14.2 bytes per pixel at 8 iterations.
      - high
-     - Eight row slots, one 256x128 bank each, as now specified.
+     - Eight row slots, one 256x128 bank each. The cache of PF-3 (16 rows in
+       four banks) later replaced them.
      - ``make perf``: ``perf_rotate_4deg``; ``make test``:
        ``warp_rotate_cycles``; see also PF-3
    * - DR-2
@@ -91,8 +92,8 @@ listed below.
      - The rate for rows under 256 bytes is stated. The cost is under 1,000
        cycles per job.
      - ``make test``: ``cycles_64x64_three_levels`` checks the count
-       against the bound of the datasheet, section 7.1; it measures 19,747
-       cycles against 20,439
+       against the bound of the datasheet, section 7.1; it measures 19,845
+       cycles against 20,540
    * - SR-1
      - With rounding half up after every stage, a smooth flow with a second
        difference of one LSB in a flat region never moves, while float64
@@ -197,7 +198,8 @@ listed below.
        input-to-output path with about 200 ps of slack before layout.
      - low
      - The response decode is registered in the setup phase, which APB4
-       guarantees before every access.
+       guarantees before every access. CL-9 later moved the whole response
+       into flops with one wait state.
      - ``make test``: ``regs_access``, ``apb_back_to_back_*``
    * - CL-3
      - A unit input drove a RAM pin or a deep cone in the cycle it arrived.
@@ -248,7 +250,9 @@ listed below.
      - medium
      - No rows within 4 um left and right of a macro, so such a channel
        holds no cells.
-     - ``make pnr``: warp unit power grid check
+     - The flow's power grid check on the warp unit after placement and
+       after CTS, which passes for both nets; ``make pnr`` of the warp unit
+       has not finished on the current RTL
    * - CL-8
      - Every unit was laid out with 50 ps minimum delays on inputs and
        outputs. An output minimum of 50 lets an output change as early as
@@ -263,7 +267,9 @@ listed below.
        what the inputs assume. A first try with 0 ps at both ends left the
        router short of hold buffers at the flow's limit (721 inserted,
        -36.4 ps left) and was dropped.
-     - ``make pnr``; ``make top_sta`` (hold between units at WC and BC)
+     - ``make pnr``; ``make top_sta TOP_STA_STAGE=mixed``: hold between
+       the routed router, pyramid unit and rest of the iteration unit is at
+       least +9.3 ps at BC; the run has not been made with every unit routed
    * - CL-9
      - ``prdata_o``, ``pready_o`` and ``pslverr_o`` were formed in the access
        cycle, ``pslverr_o`` from the sequencer's job take through the
@@ -321,8 +327,8 @@ listed below.
        the iteration unit routed, hold from the router's credit return flop
        into the pyramid unit is -16.2 ps at BC. The run takes the clock to
        every unit at the same time, and the pyramid unit's deeper clock tree
-       puts its flops more than the 50 ps of the hold contract behind the
-       router's.
+       puts its port clock flop 25.5 ps behind the router's at BC, more than
+       the margin that the hold contract leaves on that path.
      - medium
      - The port delays of a unit are taken from the clock at one of its
        flops, so the contract holds when the chip tree reaches those flops
@@ -339,8 +345,7 @@ listed below.
        66.9 ps of wire, so it gets the clock 29.7 ps after the feeding flop
        in the path's timing report, more than the flow's hold repair made up.
      - medium
-     - Not fixed. The unit has had the two layout attempts allowed to each
-       unit; the fixes left are a flop for the RAM inputs placed beside the
+     - Not fixed after the unit's second finished layout; the fixes left are a flop for the RAM inputs placed beside the
        macro, or a tree that balances the macro pins against their feeding
-       flops. Listed in the README's known issues (Layout).
+       flops. Listed in the known issues (Layout).
      - ``make pnr``: gradient unit (fails)

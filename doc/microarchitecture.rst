@@ -390,8 +390,9 @@ clock while the head waits up to 128 cycles for its fills.
 
 In the warp unit tests at 100 cycles of fill latency the shortest port
 latency is 101 cycles and the shortest round trip of a four-beat fill is 110
-cycles (``make test``, test ``warp_rough_cycles``), within the 128 that the
-figure assumes. The table below lists the measured first-pass cycles per
+cycles (``make test``, test ``warp_rough_cycles``). That is the shortest
+only, and it does not show that every round trip stays within the 128 that
+the figure assumes. The table below lists the measured first-pass cycles per
 pixel of the warp unit at 100-cycle fill latency. The first two rows use the
 coarse flow that the bit-exact model computes for two scenes at 1280x800
 (``make perf``, tests ``warp_flow_perf_rotate_4deg`` and
@@ -513,13 +514,13 @@ no setup or hold slack is negative at either corner.
 ----------------
 
 The reduced build synthesizes to about 218,000 cells. Detailed routing of the
-warp unit alone (45,000 cells) peaked at 18.3 GB, so the build cannot be routed
+warp unit alone (45,000 cells, on an earlier RTL) peaked at 18.3 GB, so the build cannot be routed
 in one piece on the 23 GB build machine, and it is laid out unit by unit. Each
 unit sits behind a wrapper that only turns its interface ports into flat
 ports, and is laid out from the same configuration and constraints as the
 whole design. The iteration unit is laid out in two parts. Its stages are
 identical, so one stage is laid out for all of them (28,211 cells at
-NUM_STAGES 2), and the rest of the unit is laid out apart. The rest holds the
+NUM_STAGES 2 on an earlier RTL), and the rest of the unit is laid out apart. The rest holds the
 later-pass head, the stage chain and the output select (``sgof_iter_head``),
 with the inputs and outputs of every stage as its ports.
 
@@ -650,11 +651,12 @@ One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make
 
 The unit layouts of the current RTL and constraint file that have finished
 are listed below, with slack in ps as read by ``syn/report.py`` and the peak
-memory of detailed routing. Their RTL files, flow configuration and
-constraint file are those of commit 7ab5e20 for the pyramid and gradient
-units, ab26b07 for the router and the rest of the iteration unit and b87b643
-for the register unit, unchanged since. They ran with one or two router
-threads, beside the CI run and other layouts at low priority.
+memory of detailed routing. Each was laid out from the checkout of one
+commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
+and the rest of the iteration unit and 1e48a0b for the register unit, whose
+unit RTL files, flow configuration and constraint file are the same as
+today's. They ran with one or two router threads, beside the CI run and
+other layouts at low priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
 Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
@@ -674,8 +676,8 @@ The gradient unit misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path,
 from the flop ``beat_in_sample[27]`` to data input 13 of its 32x46 sample
 row macro (``u_sample_row``), on one clock tree for macro and register
 clock pins (design review, CL-6 and CL-14). Its earlier finished layout, on
-a separate macro tree, missed by 3.5 ps, so the unit has had the two
-attempts that the layout work allows each unit. The cause is
+a separate macro tree, missed by 3.5 ps. No third layout was made. The
+cause is
 still skew at the macro: its clock pin hangs from a fourth-level clock
 buffer through a wire of 66.9 ps, and the timing report of the path puts
 the clock at the macro at 153.1 ps against 123.4 ps at the flop that feeds
@@ -756,7 +758,8 @@ macro read into a head that gives one beat per clock, the three-entry
 prefetch of each read beat buffer (384 bits), the error slot addresses
 (320 bits, several written in one cycle) and the burst address FIFO of each
 read channel (288 bits, read in the cycle of its R beat). The six command
-registers (930 bits together) are separate registers that can all be
+registers (930 bits of command together, 942 flops with their valid and
+ready flags) are separate registers that can all be
 written in one cycle. Two savings were found and not made, because they
 change RTL that is being laid out. By a reading of the code, the buffers
 never use the hold register of the RAM wrapper (a synthesis without it has
@@ -781,15 +784,13 @@ buffers could go into such a channel before. The warp unit was run through
 CTS with these rows: no row piece is left that a ground strap does not cross,
 and the power grid check passes for both nets after placement and after CTS.
 
-From the port paths of the units laid out here, a path between two units has
-at least +1,016.8 ps of slack against the port budgets
-(``syn/report.py``). This bound covers only those units, and it leaves out the
-wires between units and the skew between their clock trees. A path from unit
-A into unit B has at least the slack of A's path to the port plus that of B's
-path from the port, less the 833 ps by which the two budgets overlap
-(2083 - 50 - 600 - 600).
+The bound between units that was once taken from the port paths of each
+layout (the slack of a unit's path to its port plus that of the next unit's
+path from the port, less the overlap of their budgets) left out the wires
+between units and the skew between their clock trees. It is replaced by the
+assembled run below.
 
-The assembled run has so far been made on the synthesized unit netlists only
+The assembled run was first made on the synthesized unit netlists
 (``make top_sta TOP_STA_STAGE=synth``), with the iteration unit as its two
 layout parts and 150 um wires between units. It was run before and after the
 unit ports were registered on both sides and the APB response came from
@@ -817,7 +818,7 @@ RAM input inside the DMA unit. Between units, hold at BC is short by at most
 next into a flop with no wire between them. Synthesized netlists have no port
 buffers, no buffer trees on nets of high fanout, no clock trees and no hold
 repair, so the hold figures show only where the layouts must add delay, and
-they are not a result for the layout. The hold contract of section 7 makes
+they are not a result for the layout. The hold contract of section 7.2 makes
 each layout repair them, and the assembled run on the routed units is the
 check that they compose.
 
@@ -964,9 +965,10 @@ record back without a path from the failure inputs, and the register unit
 takes the record a cycle later. Every job therefore takes two cycles more.
 The abort and the DMA error report enter
 the sequencer through at most four gate levels and raise stop one cycle later,
-because the stop path from a failing R beat already takes all five cycles of
-the quiet window of the interface datasheet (four in the error report of the
-DMA unit and one here). They reach only stop, the failure report, the
+because the stop path from a failing R beat takes four of the five cycles of
+the quiet window of the interface datasheet (two to the error report of the
+DMA unit, one here and one in the DMA unit to act on stop, section 4), which
+leaves one cycle to spare. They reach only stop, the failure report, the
 command valids and the pass start in that cycle, and the schedule turns to the drain a cycle later from registers, with the result and
 the failing address. An abort reaches the sequencer two cycles after the
 register unit accepts it, when the sequencer may already have completed the

@@ -37,7 +37,7 @@ verification plan.
 
 | Feature | State |
 |---|---|
-| Bit-exact integer algorithm (doc/algorithm.rst), result independent of NUM_STAGES, MAX_WIDTH, latency and back-pressure | built, checked word for word against the model |
+| Bit-exact integer algorithm (Sungrebe-OF Algorithm), result independent of NUM_STAGES, MAX_WIDTH, latency and back-pressure | built, checked word for word against the model |
 | Pyramid of the new frame stored as 16-bit Q8.8 samples, PYR_LEVELS 1 to 4, pyramid-only jobs | built |
 | Coarse flow upsampling, warp on Q8.8 texels through a tiled 16-slot read cache with side fills for conflicting misses | built |
 | Gradients from exact Q8.8 sums rounded to one format at every level, constant term, table-plus-Newton reciprocal, 64-bit invariant record | built |
@@ -105,7 +105,7 @@ Each figure below names the make target that measured it.
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
 | First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.95 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
-| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | 17 | 3.80, 2.24 and 1.44 | yes | `make test` (first_pass_rough_flash_1280) |
+| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | 17 | 3.80, 2.24 and 1.44 | yes, but outside the round trip the figure assumes (known issues, Fill wait) | `make test` (first_pass_rough_flash_1280) |
 | Longest wait of a line fill and of a channel read for the AR channel, in free AR cycles | 1 and 3 (stated) | asserted in every simulation, no assertion failure | yes | `make test` (fill_wait, fill_wait_slow_ar and the DMA checker) |
 | Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
@@ -117,7 +117,8 @@ Each figure below names the make target that measured it.
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
 Every figure of the table was measured on the current RTL with the make
-target that it names. `make perf` ran with the simulation models built
+target that it names, except the figure marked as before the port changes,
+which is kept for comparison. `make perf` ran with the simulation models built
 without C++ optimization (`--opt=-O0`), which changes no cycle or byte count,
 and every perf run matched the model word for word (11 passed, 0 failed,
 5,696 s with two workers).
@@ -130,17 +131,17 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 
 | Item | State and reason |
 |---|---|
-| Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a line fill returns within the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25 and failed for `one_level_latency_300`, whose fills take over 300 cycles. |
+| Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a line fill returns within the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
 | First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
-| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. `first_pass_rough_flash_1280` measures 3.80, 2.24 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17. That figure assumes a round trip of at most 128 cycles from the issue of a four-beat fill in the warp unit to its last beat leaving the unit's response buffer, with no other fill ahead of it. The warp unit takes 9 of those cycles, so the DMA and the memory must return the first beat within 119 cycles of the request handshake (microarchitecture, section 5). At 100 cycles of read latency the round trips seen under load reach 159 to 189 cycles, so the test runs outside that condition. |
+| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. `first_pass_rough_flash_1280` measures 3.80, 2.24 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17. That figure assumes a round trip of at most 128 cycles from the issue of a four-beat fill in the warp unit to its last beat leaving the unit's response buffer, with no other fill ahead of it. The warp unit takes 6 of those cycles and the three beats after the first 3 more, so the DMA and the memory must return the first beat within 119 cycles of the request handshake (microarchitecture, section 5). At 100 cycles of read latency the round trips seen under load reach 159 to 189 cycles, so the test runs outside that condition. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
 | Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. |
-| Unit ports | Every unit port toward another unit is registered on both sides and passes the port audit (`syn/port_audit.sh`, microarchitecture, section 7.5). On the chip side `pready_o` is a flop gated with `rst_ni`, so that PREADY is low in every reset cycle, and the AXI VALID and READY outputs are gated the same way. Five inputs are at the limit of four gate levels (four of the rest of the iteration unit and `pass_start_i` of the warp unit), so another synthesis could put them past it. |
-| Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened by hand (`+quiet_slack`), the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. The microarchitecture allows the R stop path all five cycles, and no test reaches that worst case. The margin figures were measured once by hand and are not a CI check. |
+| Unit ports | Every unit port toward another unit is registered on both sides and passes the port audit (`syn/port_audit.sh`, microarchitecture, section 7.5). On the chip side `pready_o` is a flop gated with `rst_ni`, so that PREADY is low in every reset cycle, and the AXI VALID and READY outputs are gated the same way. These inputs are at the limit of four gate levels (microarchitecture, section 7.5): four of the rest of the iteration unit, `pass_start_i` of the warp unit, one ready into the router, `rd0_ready_i` of the DMA unit, `job_cpl_valid_i` of the register unit and `dma_err_valid_i` of the sequencer, and on the chip side `psel_i`, `penable_i` and `pstrb_i`. Another synthesis could put them past it. |
+| Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened (`+quiet_slack`) in one set of runs outside CI, the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. By the microarchitecture (section 4) the last burst after a failing R beat starts at the latest in the fourth cycle after it, one cycle inside the five, which is the case the two tests at a bus latency of 1 reach. The margin figures come from that one set of runs and are not a CI check. |
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
 | Assembled-design timing | `make top_sta` needs the routed netlist and parasitics of every unit, so it has not run on layouts. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). A mixed run (`make top_sta TOP_STA_STAGE=mixed`) with the three routed units (router, pyramid unit, rest of the iteration unit) and the synthesized netlists of the rest gives, between two routed units, setup of at least +1,338.7 ps at WC and +1,670.3 ps at BC and hold of at least +80.0 ps at WC and +9.3 ps at BC. The run models the chip clock tree as balanced to the flop from which each unit takes its port delays (microarchitecture, section 7.2). Before that model it took the clock to every unit at the same time and gave -16.2 ps of hold at BC from the router into the pyramid unit, whose tree is deeper. Paths into or out of a synthesized unit miss hold by up to 2.4 ps at BC, because those netlists have no hold repair, and are not a layout result. |
 | Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build. |
-| Layout | `make pnr` passes on the current RTL and constraint file for the pyramid unit, the router, the rest of the iteration unit and the register unit (microarchitecture, section 7.4). The gradient unit fails: after its second finished layout it misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path into a line RAM macro, whose clock pin gets the clock later than the flop that feeds it. That is its best figure; the earlier layout on a separate macro clock tree missed by 3.5 ps. The layout work allows two attempts per unit, so no third was made; the fixes left are a flop beside the macro for its inputs or a tree that balances the macro pins against their feeding flops. The sequencer, the iteration stage, the DMA unit and the warp unit have no finished layout on the current RTL: their runs were stopped or lost before detailed routing ended, and the warp unit, whose detailed routing took 18.3 GB on an earlier RTL, cannot run beside other layouts on the 23 GB build machine. The peak memory of the DMA unit's detailed routing is still not measured. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| Layout | `make pnr` passes on the current RTL and constraint file for the pyramid unit, the router, the rest of the iteration unit and the register unit (microarchitecture, section 7.4). The gradient unit fails: after its second finished layout it misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path into a line RAM macro, whose clock pin gets the clock later than the flop that feeds it. That is its best figure; the earlier layout on a separate macro clock tree missed by 3.5 ps. After these two layouts no third was made; the fixes left are a flop beside the macro for its inputs or a tree that balances the macro pins against their feeding flops. The sequencer, the iteration stage, the DMA unit and the warp unit have no finished layout on the current RTL: their runs were stopped or lost before detailed routing ended, and the warp unit, whose detailed routing took 18.3 GB on an earlier RTL, cannot run beside other layouts on the 23 GB build machine. The peak memory of the DMA unit's detailed routing is still not measured. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME passed in 53.6 min on the 8-core build machine, while four unit layouts ran beside it at low priority: lint 40 s, elab 76 s, test 1,423 s (362 passed, 0 failed; 42 model builds of 4,313 s and 362 runs of 5,453 s summed over eight workers), coverage 20 s (31 passed), formal 699 s (13 passed) and mutants 960 s (30 passed). After that run only the documents, the last-pass term of the narrow-row bound in the top-level testbench (two cycles added, as the datasheet counts them; `cycles_64x64_three_levels`, its only user, was run alone on it and passed) and the mixed mode of `make top_sta`, which CI does not run, changed. The top-level testbench tasks are built as functions of their own, which halves the CPU time of a top-level model build (230 s to 119 s for the default model), and builds and runs share one pool of workers. The 2-core time was not measured; `make test` needs about 4,600 s of CPU, so it would take about 40 min on an idle 2-core machine by that estimate. Lint, elab and test took 25.6 min and miss their ten-minute aim. Coverage, formal and mutants took 28.0 min together, inside their half-hour aim on this machine. |
 
