@@ -351,7 +351,7 @@ Rows of 256 bytes or more         One pixel per clock per pass, plus the fill
                                   and drain of the pass datapath
 First pass, any flow field        At most 17 cycles per pixel, at one beat per
                                   clock of line-fill bandwidth and a fill round
-                                  trip under 128 cycles
+                                  trip of at most 128 cycles (section 7.1)
 Rows under 256 bytes              The bound of section 7.1
 ================================  ==============================================
 
@@ -416,8 +416,10 @@ beat takes its cache bank for a cycle (Sungrebe-OF Microarchitecture, section
 of an I2 row when every row of I2 is filled once, which holds while the
 vertical spread of the flow over the rows being warped stays within the 16
 rows of the cache. The first-pass terms also need the line fills to keep up
-with the warp, as the first-pass rate above does: a fill round trip under 128
-cycles from its issue in the tag stage to its last beat. With a longer round
+with the warp, as the first-pass rate above does: a round trip of at most
+128 cycles for a four-beat fill, from its issue in the tag stage of the warp
+unit to its last beat leaving the unit's response buffer (Sungrebe-OF
+Microarchitecture, section 5). With a longer round
 trip the first pass is bounded only by the 17 cycles per pixel of that rate.
 
 The pads follow the last pixel and need no read, so they are added to the

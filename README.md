@@ -131,7 +131,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 
 | Item | State and reason |
 |---|---|
-| Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a line fill returns within the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
+| Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a four-beat line fill makes its round trip in at most the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
 | First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
 | Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. `first_pass_rough_flash_1280` measures 3.80, 2.24 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17. That figure assumes a round trip of at most 128 cycles from the issue of a four-beat fill in the warp unit to its last beat leaving the unit's response buffer, with no other fill ahead of it. The warp unit takes 6 of those cycles and the three beats after the first 3 more, so the DMA and the memory must return the first beat within 119 cycles of the request handshake (microarchitecture, section 5). At 100 cycles of read latency the round trips seen under load reach 159 to 189 cycles, so the test runs outside that condition. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
