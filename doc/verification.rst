@@ -737,7 +737,7 @@ passing simulation, and the test fails if the script fails or is missing.
    * - Requests swept across a start, a completion or a failure latch
      - a push with four queued across the start of a job, an abort across
        the completion cycle, and a push and an abort across the latch of a
-       SLVERR on R and of a SLVERR and a DECERR on B (section 5.5)
+       SLVERR on R and of a SLVERR and a DECERR on B (section 5.6)
      - ``push_sweep_across_start``, ``abort_sweep_across_completion``,
        ``failure_latch_sweep_*``
    * - Interrupts
@@ -761,13 +761,13 @@ passing simulation, and the test fails if the script fails or is missing.
        map, with none, one and three idle cycles between transfers, every
        PSTRB pattern on the staging registers, W1C with and without byte
        lane 0, a refused push, ``irq_o`` after an IRQ_ENABLE write
-       (section 5.5)
+       (section 5.6)
      - ``apb_one_wait_state_map``
    * - Transfer ended by reset
      - a reset of one cycle in the setup, first and second access cycle of
        a staging, IRQ_ENABLE and CTRL.PUSH write, then a read in the first
        cycle after reset, every register at its reset value, no VALID for
-       200 cycles and a checked job (section 5.5)
+       200 cycles and a checked job (section 5.6)
      - ``apb_reset_ends_transfer``
    * - Reset
      - reset with bursts outstanding, APB access in the first cycle after
@@ -819,15 +819,20 @@ splits at 4 KB boundaries. The bound holds only while every I2 row is filled
 once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
-The bound of this job is 20,540 cycles, and the job takes 19,845. The first
+The bound of this job is 20,540 cycles, and the job takes 19,845, both as
+``make test`` (``cycles_64x64_three_levels``) prints them. The first
 bound of the datasheet, 19,131 cycles, left out terms that the breakdown
 below shows, and the test failed against it.
 
-The breakdown was taken with probes bound into the testbench of a local build
-and is not part of the test. It was taken before the descriptor check issued
-one product a clock and before the pyramid stages stopped running a
-replicated row at an even height, and that run took 19,970 cycles, as the
-test did then. It is listed below, per pass, in cycles from the pass start.
+The breakdown below is a one-off measurement. It was taken once, with probes
+bound into the testbench of a local build, and no make target measured it:
+``make test`` runs ``cycles_64x64_three_levels`` without those probes, and
+the test checks the cycles of the whole job, not the figures per pass. It
+was taken before the descriptor check issued one product a clock, before the
+pyramid stages stopped running a replicated row at an even height and before
+the read slot turn-around was shortened, and that run took 19,970 cycles, as
+the test did then. It is listed below, per pass, in cycles from the pass
+start.
 
 .. list-table::
    :header-rows: 1
@@ -905,6 +910,20 @@ limited by its reads, and its 33 read bursts, one of them split at a 4 KB
 boundary, take five rounds. The longest line fill of the job took 124 cycles
 from its issue in the tag stage to its last beat written, inside the 128
 cycles that the first-pass terms need.
+
+The breakdown also found a cost that the Sungrebe-OF Microarchitecture did
+not then state. A channel read burst freed its slot one cycle after the
+registered R beat, and the next burst is issued through the AR register, so
+the next burst on a slot took its AR handshake three cycles after the last R
+beat of the one before. The arbiter now counts a slot free in the cycle its
+last beat is in the R register, so the turn-around is two cycles, the R
+register and the AR register. The microarchitecture (section 4) and the rate
+bound of the Sungrebe-OF Interface Datasheet, section 7.1, state the two
+cycles, and the DMA test ``slot_turn`` checks them on bursts that wait for a
+slot. The history of the bound in the Sungrebe-OF Interface Datasheet,
+section 7.1, gives this change with the others that the breakdown led to,
+the descriptor check of 14 cycles for each buffer product and the replicated
+row of every pyramid stage.
 
 The bound was also computed, outside the test lists, for the recorded cases
 of the other one-level and three-level tests that run at full bus rate. It
@@ -986,43 +1005,41 @@ left out, the records stream left out, a B response not counted and a
 target of one cycle a pixel. The copies are not kept. The line-fill length
 rule was not tried this way.
 
-The figures of ``first_pass_rough_flash_1280`` are listed below. They were
-measured by ``make test`` on the default build at a read latency of 100
-cycles and a write latency of 20. At -O0 a run takes 121 to 126 s of CPU
-time, and took 148 to 164 s on the loaded build machine.
+The figures of ``first_pass_rough_flash_1280`` on the current RTL are listed
+below. They were measured by ``make test`` on the default build at a read
+latency of 100 cycles and a write latency of 20. The longest fill round trips
+that the test printed for the three levels lie between 159 and 189 cycles.
+The round trip of each level and the fill counts of that run were not kept.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 20 24 24
+   :widths: 30 30 40
 
    * - Level
      - Pixels
      - Cycles a pixel
-     - Fills (beats)
-     - Longest fill round trip
    * - 2
      - 5,120
      - 1.44
-     - 160 (640)
-     - 170
    * - 1
      - 20,480
-     - 2.23
-     - 10,424 (19,962)
-     - 160
+     - 2.24
    * - 0
      - 81,920
-     - 3.78
-     - 81,688 (170,673)
-     - 159
+     - 3.80
 
 Each level stays far below 17 cycles a pixel. The longest fill round trips
 exceed 128 cycles, because a 100-cycle latency and the fills queued ahead on
-R add up, so the test runs outside the condition of the stated figure. The
-level-0 pass takes about one fill a pixel, not the four of the worst case,
-and it appears to be held by the 32 outstanding fills over their round trip
-rather than by the R bandwidth, of which the fills use about 0.55 beat a
-clock.
+R add up, so the test runs outside the condition of the stated figure.
+
+An earlier run of the test by ``make test``, on an earlier RTL, gave 1.44,
+2.23 and 3.78 cycles a pixel at levels 2, 1 and 0 and round trips of 170, 160
+and 159 cycles. Its level-0 pass took 81,688 fills (170,673 beats) for
+81,920 pixels, about one fill a pixel, not the four of the worst case, and
+it appeared to be held by the 32 outstanding fills over their round trip
+rather than by the R bandwidth, of which the fills used about 0.55 beat a
+clock. In the runs of that time a run of the test at -O0 took 121 to 126 s of
+CPU time, and 148 to 164 s on the loaded build machine.
 
 5.5 Run time
 ------------
@@ -1030,11 +1047,13 @@ clock.
 ``make test`` builds one simulation model for each testbench and parameter
 set, and every test of that testbench with the same parameters runs on it. A
 ``-G`` value equal to the default of the top module is dropped before the
-build, so such a test shares the default model. The lists need 41 models,
-no two of them alike. The Verilator runtime objects depend only on the build
-options, so the first build compiles them and every later build of the same
-options takes them over. The models carry the coverage points of section
-6.3, and ``make coverage`` takes their runs instead of building again.
+build, so such a test shares the default model. The lists of ``make test``
+now hold 366 tests (2 model checks, 224 unit tests and 140 top-level tests)
+and need 42 models, no two of them alike. The Verilator runtime objects
+depend only on the build options, so the first build compiles them and every
+later build of the same options takes them over. The models carry the
+coverage points of section 6.3, and ``make coverage`` takes their runs
+instead of building again.
 
 Builds and runs share one pool of ``JOBS`` workers, and each build compiles
 its C++ with two jobs. A model's tests can start as soon as it is built. The
@@ -1076,11 +1095,14 @@ before and after the change, is compared below.
      - 160 s, load average 4 to 7
      - 101 s, load average 13 to 14
 
-Every top-level test was also run on models built from the sources before
-the change, one for each of the seven parameter sets and testbenches. All
-130 tests wrote the same logs on both, including the cycle counts, the
-endpoint errors and the simulated time at the end, apart from paths and
-source line numbers.
+When the tasks were built apart, the top-level list held 130 tests on seven
+parameter sets and testbenches. Each of them was also run on models built
+from the sources before the change, and all 130 wrote the same logs on both,
+including the cycle counts, the endpoint errors and the simulated time at the
+end, apart from paths and source line numbers. The ten top-level tests added
+since, which bring ``dv/tb/tests.txt`` to 140 tests on eight parameter sets
+and testbenches, and the 11 tests of ``dv/tb/tests_perf.txt`` were not part
+of that comparison.
 
 The lists of ``make test`` and ``make perf`` are as section 5.2 gives them.
 No test was moved out of ``make test`` or dropped to shorten it. The longest
@@ -1090,13 +1112,58 @@ full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
 ``first_pass_rough_flash_1280``, ``model_accuracy`` and the four
 ``acc_*_320x200`` tests give the figures of sections 5.4, 4.2 and 4.3.
 
-The steps below were measured one after another in one clone on the build
-machine (eight cores, shared), with ``JOBS=2``, while layout runs and other
-simulations held the load average between 15 and 25. The CPU time of
+The latest timed run of the checks is a ``.ci/run`` of the current RTL and
+testbench on a clean clone with an empty HOME, which passed in 53.6 min on
+the 8-core build machine while four unit layouts ran beside it at low
+priority. Its steps are listed below. The lists then held 362 tests of
+``make test``; the four top-level tests added since (the two B failure latch
+sweeps and the two R bus-error tests at a bus latency of one) were not in it.
+The figures of this table will be replaced by those of the next CI run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Step
+     - Measured
+     - Result
+   * - ``make lint``
+     - 40 s
+     - passed
+   * - ``make elab``
+     - 76 s
+     - passed
+   * - ``make test``
+     - 1,423 s; 42 model builds of 4,313 s and 362 runs of 5,453 s summed
+       over eight workers
+     - 362 passed, 0 failed
+   * - ``make coverage``
+     - 20 s
+     - 31 passed
+   * - ``make formal``
+     - 699 s
+     - 13 passed
+   * - ``make mutants``
+     - 960 s
+     - 30 passed
+
+The project aims at about ten minutes for ``make lint``, ``make elab`` and
+``make test`` together, about half an hour more for ``make coverage``,
+``make formal`` and ``make mutants`` together, and the whole of CI within two
+hours on a 2-core machine. In the run above the first three took 25.6 min and
+miss their aim, and the other three took 28.0 min together, inside theirs on
+this machine. The run was not made on a 2-core machine. ``make test`` needs
+about 4,600 s of CPU time (4,572 s in the earlier measurement below), so by
+that estimate alone it would take about 40 min on an idle 2-core machine.
+
+The steps below are an earlier measurement, made one after another in one
+clone on the build machine (eight cores, shared), with ``JOBS=2``, while
+layout runs and other simulations held the load average between 15 and 25.
+The lists then held 355 tests of ``make test`` on 41 models. The CPU time of
 ``make test`` was 4,572 s (user and system), so the two workers held about
-1.2 cores on average. ``make formal`` and ``make mutants`` were not run,
-because neither changed, and ``.ci/run`` as a whole was not timed. No step
-was measured on a 2-core machine.
+1.2 cores on average. ``make formal`` and ``make mutants`` were not run in
+that measurement, because neither had changed. No step was measured on a
+2-core machine.
 
 .. list-table::
    :header-rows: 1
@@ -1177,7 +1244,7 @@ The slowest tests of that run are listed below.
    * - ``acc_translate_320x200``, ``acc_rotate_320x200``
      - 160 s, 159 s
 
-5.5 APB timing and requests placed by cycle
+5.6 APB timing and requests placed by cycle
 -------------------------------------------
 
 Every APB transfer has one wait state (Sungrebe-OF Interface Datasheet,
@@ -1193,10 +1260,16 @@ cycle. A transfer that reset ends
 before PREADY is given up by the BFM, which ends the run unless the test
 expects it.
 
-A write is placed by the first cycle of its access phase, which is taken as
-the cycle it acts in. ``apb_one_wait_state_map`` checks this on IRQ_ENABLE.
-With an interrupt cause set, ``irq_o`` must change exactly two cycles after
-the first access cycle of a write that enables or masks it, because the
+A write acts in the second cycle of its access phase, the one in which
+PREADY is high (Sungrebe-OF Interface Datasheet, section 1.1). The testbench
+places a write by that cycle: a CTRL or IRQ_STATUS write by the cycle in
+which PSEL, PENABLE and PREADY are high, and an IRQ_ENABLE write in
+``apb_one_wait_state_map`` by its first access cycle plus one, which is the
+PREADY cycle because the monitor ends the run at any transfer without
+exactly one wait state. ``apb_one_wait_state_map`` checks the timing on
+IRQ_ENABLE. With ERROR set in IRQ_STATUS, ``irq_o`` must change exactly two
+cycles after the cycle in which a write that enables ERROR acts, and again
+two cycles after the cycle in which a write that masks it acts, because the
 register is written at the end of that cycle and ``irq_o`` is registered
 from it.
 
@@ -1439,14 +1512,18 @@ function. The exclusions are listed below.
      - they are evaluated only at elaboration to choose the RAM tiling, so
        they never run in simulation
 
-The figures below were measured by ``make coverage`` on the runs of
-``make test`` described in section 5.5. Lines and branch arms are counted
-with the exclusions above, and the failing listed test
-``cycles_64x64_three_levels`` is left out of the merge. In that run the
-control tests ``queue_full`` and ``abort_idle`` shared a run folder with the
-top-level tests of the same names, so the merge held the data of the control
-tests twice and none from those two top-level tests. The runs are now kept
-by list folder and name.
+The figures below were measured by ``make coverage`` on the ``make test``
+runs of the current RTL, before the four top-level tests added last (the two
+B failure latch sweeps and the two R bus-error tests at a bus latency of one)
+were listed. Lines and branch arms are counted with the exclusions above.
+The known-issue list of the test runner was empty for that run, so no run
+was left out of the merge as a listed failing test. The figures will be
+replaced by those of the next CI run.
+
+In an earlier run the control tests ``queue_full`` and ``abort_idle`` shared
+a run folder with the top-level tests of the same names, so the merge held
+the data of the control tests twice and none from those two top-level tests.
+The runs are now kept by list folder and name.
 
 .. list-table::
    :header-rows: 1
@@ -1455,9 +1532,9 @@ by list folder and name.
    * - Figure
      - Measured
    * - lines
-     - 98.89 % (891 of 901)
+     - 98.97 % (963 of 973)
    * - branch arms
-     - 99.00 % (1092 of 1103)
+     - 99.09 % (1,202 of 1,213)
    * - cover points reached
      - every point, ``coverage: 31 passed, 0 failed``
 
@@ -1473,32 +1550,28 @@ testbench.
 ==============
 
 No test of the lists fails, and the known-issue list of the test runner is
-empty.
+empty. The checks below are met only in part, or not run, and each is
+described, with its reason, in the section named.
 
-The breakdown of section 5.3 found the cost listed below, which the
-Sungrebe-OF Microarchitecture did not state. The RTL now frees a read slot a
-cycle sooner, and the microarchitecture (section 4) and the rate bound of the
-Sungrebe-OF Interface Datasheet, section 7.1, state the two cycles that
-remain. The breakdown also found a descriptor check of
-14 cycles for each buffer product, which the sequencer now replaces by one
-product a clock (Sungrebe-OF Microarchitecture, section 2), and a
-replicated row below the frame in every pyramid stage, which a stage now
-runs only at an odd height (section 6).
-
-.. list-table::
-   :header-rows: 1
-   :widths: 25 75
-
-   * - Cost
-     - Issue
-   * - Read slot turn-around
-     - A channel read burst freed its slot one cycle after the registered R
-       beat, and the next burst is issued through the AR register, so the
-       next burst on a slot took its AR handshake three cycles after the
-       last R beat of the one before. The arbiter now counts a slot free in
-       the cycle its last beat is in the R register, so the turn-around is
-       two cycles, the R register and the AR register. The DMA test
-       ``slot_turn`` checks the two cycles on bursts that wait for a slot.
+* ``first_pass_rough_flash_1280`` runs outside the fill round trip that the
+  stated first-pass worst case assumes (section 5.4).
+* The bound of ``cycles_64x64_three_levels`` needs every I2 row filled once
+  in each first pass, which the test checks, and a line fill returned within
+  128 cycles, which it does not. Computed outside the lists for the other
+  full-rate cases, it failed for ``one_level_latency_300`` and does not apply
+  to ``noise_three_levels`` (section 5.3).
+* No wait of a line fill or a channel read for the AR channel is checked at
+  the chip ports (section 5.4). The line-fill length rule was not tried on an
+  altered copy of the testbench (section 5.4).
+* The cycles that the quiet window leaves to spare are measured only with
+  ``+quiet_slack``, which no test of the lists sets, so no run of the lists
+  measures them (section 5.2).
+* The proofs cover one configuration of the stage array on tag bits, do not
+  prove that a later pass gets the credit it needs to drain, and cover the
+  warp tag stage alone with models of the rest of the unit (sections 8.2 and
+  8.8). Two of the three planted faults were not run again on the registered
+  stage (section 8.7).
+* M09 is a waived mutant (section 9).
 
 8 Formal proofs
 ===============
@@ -1738,14 +1811,24 @@ The run times above are those of a run of ``make formal`` on the registered
 stage and head, on the 8-core build machine under a load average of 15 to 17
 from layout runs. It ended with ``formal: 13 passed, 0 failed`` after
 16 min 17 s (18 min 29 s of CPU time), with the read-cache tasks of section
-8.8 and all eight simulations, and misses the target of ten minutes for
-``make formal``. The stage-array tasks took 82, 80 and 107 s before the port
-registers, and a run of all 13 tasks and simulations then took 5 min 28 s
-under a similar load. The port registers add a pass register in every stage
-and in the head, a chain register in front of every stage and the stream
-buffers of the head to the model, and the cover needs 16 more steps. No task
-uses more than one core, so a 2-core CI machine of similar speed needs about
-the same time, inside the CI budget of two hours. The run time on an
+8.8 and all eight simulations. The run times of the read-cache tasks in that
+run were not kept. Before the port registers, the stage-array tasks took
+74, 79 and 124 s in a run of all five tasks and eight simulations that took
+5 min 28 s with ``-j 2`` (section 8.8). The port registers add a pass
+register in every stage and in the head, a chain register in front of every
+stage and the stream buffers of the head to the model, and the cover needs
+16 more steps. The latest run of ``make formal`` was part of the ``.ci/run``
+of section 5.5, where it took 699 s and ended with 13 passed; its run times
+per task were not kept.
+
+The project aims at about half an hour for ``make coverage``,
+``make formal`` and ``make mutants`` together, on top of about ten minutes
+for ``make lint``, ``make elab`` and ``make test``, and at the whole of CI
+within two hours on a 2-core machine. Of that half hour, ``make formal``
+took 16 min 17 s alone in the run above and 699 s in the ``.ci/run``, in
+which the three targets took 28.0 min together. No task uses more than one
+core, so a 2-core machine of similar speed would need about the same time
+for ``make formal``, but no run was made on one, and the run time on an
 unloaded machine was not measured.
 
 8.6 Simulation of the properties
@@ -1911,7 +1994,10 @@ checker, with ``sgof_warp_chk`` left out of the build, fails
 is part of ``make formal``.
 
 ``make formal`` runs ``cache_prove`` and ``cache_cover`` with the tasks of
-section 8.5. The results and run times of the last run are listed below.
+section 8.5. The results and run times below are those of a run of
+``make formal`` before the port registers of the iteration stage and head.
+Both tasks passed again in the later runs of section 8.5, whose run times
+for them were not kept.
 
 .. list-table::
    :header-rows: 1
@@ -1933,8 +2019,8 @@ section 8.5. The results and run times of the last run are listed below.
      - PASS
      - 10 s
 
-The whole run, with the simulation builds, the eight simulations and the
-five proof tasks, took 5 min 28 s with ``-j 2`` and ended with ``formal: 13
+That run, with the simulation builds, the eight simulations and the five
+proof tasks, took 5 min 28 s with ``-j 2`` and ended with ``formal: 13
 passed, 0 failed``. The three ``sgof_iter`` tasks took 74 s, 79 s and 124 s in
 that run.
 
@@ -1977,7 +2063,9 @@ The table follows these rules.
 -------------------
 
 The rows proved equivalent are listed below. Each proof compares the mutated
-module with the original at its default parameters.
+module with the original at its default parameters, except the proof of M33,
+which reads the stage at MAX_WIDTH 32 to keep its row RAMs small, because
+the mutated loop does not depend on the width.
 
 .. list-table::
    :header-rows: 1
@@ -1999,13 +2087,22 @@ module with the original at its default parameters.
    * - M28
      - ``sgof_dma_burst``
      - Both arms give 16 beats when exactly 16 beats remain in the row.
+   * - M33
+     - ``sgof_iter_stage``
+     - The loop that moves the dither values along their delay steps runs
+       one turn past the last step. The write of that turn names a dither
+       step past the end of the array and is dropped. Both sides are
+       flattened and optimized alike, and the arrays are mapped to flops
+       before matching (section 9.4).
 
 M24 holds the stage valids of the buffer-size multiplier of the sequencer
 clear, so no product returns, no job gets past its descriptor check and the
 test hangs. The control testbench sizes its cycle watchdog to each test, at
-about four times the cycles the test takes, so ``regs_access`` ends such a
-hang after 4,000 cycles. The run of M24 on the pipelined multiplier kept no
-log, so the check that ended it is not recorded.
+about four times the cycles the test takes, so ``regs_access``, the row's
+test, which runs first, would end such a hang after 4,000 cycles. The run of
+M24 on the pipelined multiplier kept no log, so the test and the check that
+ended it are not recorded, and the results of section 9.4 name no test for
+it.
 
 9.3 Rows that left the table
 ----------------------------
@@ -2058,30 +2155,17 @@ now names its new line. M08 names the new line of the pair address in
 9.4 Results
 -----------
 
-The table held 30 rows for the runs below. M34 left it and M36 was drawn, so
-it holds 30 again.
-A run of the first 27 rows by ``make mutants`` in a
-clean clone ended with ``mutants: 27 passed, 0 failed`` after 5 min 27 s on
-the 8-core build machine. The three new rows were then run alone by the same
-script and ended with M31 and M32 killed and M33 proved equivalent.
-
-The whole table was run again by ``make mutants`` with two parallel rows
-under ``nice -n 15`` on the loaded build machine of section 5.5, and took
-22 min 32 s. Every row gave the result listed below except M15, whose line
-had moved from line 115 to line 143 of ``sgof_warp_up.sv`` when the coarse
-flow inputs of the upsampler were registered, so the run ended with
-``mutants: 29 passed, 1 failed``. The row was moved to the new line, as
-section 9.1 allows, and run alone, and it was killed by ``warp_translate``.
-The waived row M09 ran the whole warp list, of which ``warp_rotate_cycles``
-alone took 456 s. The results are listed below.
-
-After the
-multiplier change, M22, M24, M34 and M35 were run alone by the same script
-(``--only``) and ended with ``mutants: 4 passed, 0 failed``, and M08 was run
-alone after the pyramid change and killed. After the DMA ports were
-registered, the DMA rows M18, M21, M23, M25 to M29, M31 and M35 were run alone
-by the same script and were killed or proved equivalent as listed below. The
-other rows were not run again on these changes. The results are listed below.
+The table holds 30 rows. The latest run of the whole table was the
+``make mutants`` step of the ``.ci/run`` of section 5.5, on the current RTL
+and table, M36 included. It took 960 s and ended with 30 passed. A row that
+is not marked equivalent or waived passes only when it is killed, and a row
+marked equivalent only when its eqy proof passes, so the 25 killed rows
+below were killed and the 4 equivalent rows were proved equivalent in that
+run. The waived row M09 passes whether it survives or not. The per-row
+lines of that run, which name the test that failed first on each killed
+row, are not recorded in this plan, so the tests named below come from the
+earlier runs described after the table. The figures of that run will be
+replaced by those of the next CI run.
 
 .. list-table::
    :header-rows: 1
@@ -2091,20 +2175,44 @@ other rows were not run again on these changes. The results are listed below.
      - Rows
      - Rows and the test that failed first
    * - killed
-     - 26
+     - 25
      - M01, M13 ``warp_zero_flow``; M07, M15 ``warp_translate``; M03, M12
        ``stage_w1001_random_dense``; M05 ``iter2_later_w17_streams``; M04,
        M06, M14 ``grad_noise_w1001_burst``; M08, M11
-       ``pyr_levels2_32x32_noise``; M22, M24, M30 ``regs_access``;
-       M18, M27 ``stop_mid``; M21, M23, M26, M29, M31, M34, M35, M36
-       ``sizes_1byte``; M32 ``warp_rotate_4deg``
+       ``pyr_levels2_32x32_noise``; M22, M30 ``regs_access``; M24 not
+       recorded (section 9.2); M18, M27 ``stop_mid``; M21, M23, M26, M29,
+       M31, M35, M36 ``sizes_1byte``; M32 ``warp_rotate_4deg``
    * - proved equivalent
      - 4
-     - M19, M25, M28, M33 (M33 writes a dither delay step past the end of
-       its array, which is dropped)
+     - M19, M25, M28, M33 (section 9.2)
    * - waived survivor
      - 1
      - M09
+
+The earlier runs are listed below. The rows of the table changed between
+them as section 9.3 gives, so not every earlier run covers the rows of the
+table as it stands.
+
+A run of the first 27 rows by ``make mutants`` in a clean clone ended with
+``mutants: 27 passed, 0 failed`` after 5 min 27 s on the 8-core build
+machine. The three new rows were then run alone by the same script and ended
+with M31 and M32 killed and M33 proved equivalent.
+
+The whole table was run again by ``make mutants`` with two parallel rows
+under ``nice -n 15`` on the loaded build machine of section 5.5, and took
+22 min 32 s. Every row gave its expected result except M15, whose line
+had moved from line 115 to line 143 of ``sgof_warp_up.sv`` when the coarse
+flow inputs of the upsampler were registered, so the run ended with
+``mutants: 29 passed, 1 failed``. The row was moved to the new line, as
+section 9.1 allows, and run alone, and it was killed by ``warp_translate``.
+The waived row M09 ran the whole warp list, of which ``warp_rotate_cycles``
+alone took 456 s.
+
+After the multiplier change, M22, M24, M34 and M35 were run alone by the same
+script (``--only``) and ended with ``mutants: 4 passed, 0 failed``, and M08
+was run alone after the pyramid change and killed. After the DMA ports were
+registered, the DMA rows M18, M21, M23, M25 to M29, M31 and M35 were run alone
+by the same script and were killed or proved equivalent as listed above.
 
 When the iteration stage and head registered their ports, the lines of M03,
 M05, M12 and M33 moved, and the rows were moved with them. The four rows were
@@ -2115,5 +2223,8 @@ proof of M33 failed to partition on the registered stage, because the merged
 read ports of the record steps carried different internal names on the two
 sides, so it now maps the arrays of the stage to flops before matching.
 M36 was run alone by the same script when it was drawn and was killed by
-``sizes_1byte``. M34 is counted among the killed rows of the earlier runs,
-before its line was gone.
+``sizes_1byte``. M34 was killed in the earlier runs, before its line was
+gone, and is no longer counted.
+
+The ``.ci/run`` above then ran every row of the table again, so no row
+rests on these partial runs alone.
