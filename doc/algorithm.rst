@@ -316,9 +316,13 @@ targets. The four larger motions miss the maximum target with 1.0 to 2.6 px,
 while their means stay at 0.011 to 0.019 px. Their motion, up to 8 px
 (``big_translate_8px``), about 13 px (``big_rotate_1deg``), about 15 px
 (``big_zoom_1p02``) and about 50 px (``perf_rotate_4deg``) at the corners,
-lies beyond the range that three levels track, so the float64 solution itself
-is far from the true motion (mean 1.5 to 28 px) and the integer model follows
-a poorly conditioned solution.
+lies beyond the range that three levels track. The integer model is far from
+the true motion there (Truth, mean 1.5 to 28 px) while it stays within a mean
+of 0.011 to 0.019 px of the float64 solution. The error of the float64
+solution against the true motion is not in the table, but it can differ from
+Truth by no more than the Mean column, so the float64 solution itself is
+about as far from the true motion, and the integer model follows a poorly
+conditioned solution.
 
 The motion range was measured with the model by ``make perf``
 (``motion_range``, which runs ``dv/model/accuracy.py --motion-range``). It runs the
