@@ -2238,8 +2238,8 @@ module sgof_tb;
   // ===========================================================================
 
   // Cycle numbers of the APB writes and of the irq_o rise, as seen at the
-  // clock edge that ends the cycle. A write is placed by the first cycle of
-  // its access phase, the cycle it acts in.
+  // clock edge that ends the cycle. A write is placed by the cycle it acts
+  // in, the access cycle with PREADY high.
   longint unsigned ctrl_access_cycle = 0;
   longint unsigned irq_write_cycle   = 0;
   longint unsigned irq_rise_cycle    = 0;
