@@ -1113,12 +1113,10 @@ full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
 ``acc_*_320x200`` tests give the figures of sections 5.4, 4.2 and 4.3.
 
 The latest timed run of the checks is a ``.ci/run`` of the current RTL and
-testbench on a clean clone with an empty HOME, which passed in 53.6 min on
-the 8-core build machine while four unit layouts ran beside it at low
-priority. Its steps are listed below. The lists then held 362 tests of
-``make test``; the four top-level tests added since (the two B failure latch
-sweeps and the two R bus-error tests at a bus latency of one) were not in it.
-The figures of this table will be replaced by those of the next CI run.
+testbench on a clean clone with an empty HOME, which passed in 29.1 min on
+the 8-core build machine while three unit layouts ran beside it at low
+priority. Its steps are listed below. After it only the documents and one
+comment of the top-level testbench changed.
 
 .. list-table::
    :header-rows: 1
@@ -1128,33 +1126,34 @@ The figures of this table will be replaced by those of the next CI run.
      - Measured
      - Result
    * - ``make lint``
-     - 40 s
+     - 31 s
      - passed
    * - ``make elab``
-     - 76 s
+     - 64 s
      - passed
    * - ``make test``
-     - 1,423 s; 42 model builds of 4,313 s and 362 runs of 5,453 s summed
+     - 762 s; 42 model builds of 2,174 s and 366 runs of 2,953 s summed
        over eight workers
-     - 362 passed, 0 failed
+     - 366 passed, 0 failed
    * - ``make coverage``
-     - 20 s
+     - 14 s
      - 31 passed
    * - ``make formal``
-     - 699 s
+     - 415 s
      - 13 passed
    * - ``make mutants``
-     - 960 s
+     - 438 s
      - 30 passed
 
 The project aims at about ten minutes for ``make lint``, ``make elab`` and
 ``make test`` together, about half an hour more for ``make coverage``,
 ``make formal`` and ``make mutants`` together, and the whole of CI within two
-hours on a 2-core machine. In the run above the first three took 25.6 min and
-miss their aim, and the other three took 28.0 min together, inside theirs on
-this machine. The run was not made on a 2-core machine. ``make test`` needs
-about 4,600 s of CPU time (4,572 s in the earlier measurement below), so by
-that estimate alone it would take about 40 min on an idle 2-core machine.
+hours on a 2-core machine. In the run above the first three took 14.3 min and
+miss their aim, and the other three took 14.5 min together, inside theirs on
+this machine. The run was not made on a 2-core machine. ``make test`` needed
+about 5,100 s of CPU time in it, so by that estimate alone it would take
+about 43 min on an idle 2-core machine. An earlier CI run, beside four unit
+layouts in detailed routing, took 53.6 min, with 1,423 s for ``make test``.
 
 The steps below are an earlier measurement, made one after another in one
 clone on the build machine (eight cores, shared), with ``JOBS=2``, while
@@ -1512,13 +1511,11 @@ function. The exclusions are listed below.
      - they are evaluated only at elaboration to choose the RAM tiling, so
        they never run in simulation
 
-The figures below were measured by ``make coverage`` on the ``make test``
-runs of the current RTL, before the four top-level tests added last (the two
-B failure latch sweeps and the two R bus-error tests at a bus latency of one)
-were listed. Lines and branch arms are counted with the exclusions above.
+The figures below were measured by ``make coverage`` in the CI run of
+section 5.5, on the 364 simulation runs of ``make test`` of the current RTL
+and testbench. Lines and branch arms are counted with the exclusions above.
 The known-issue list of the test runner was empty for that run, so no run
-was left out of the merge as a listed failing test. The figures will be
-replaced by those of the next CI run.
+was left out of the merge as a listed failing test.
 
 In an earlier run the control tests ``queue_full`` and ``abort_idle`` shared
 a run folder with the top-level tests of the same names, so the merge held
@@ -2099,10 +2096,8 @@ M24 holds the stage valids of the buffer-size multiplier of the sequencer
 clear, so no product returns, no job gets past its descriptor check and the
 test hangs. The control testbench sizes its cycle watchdog to each test, at
 about four times the cycles the test takes, so ``regs_access``, the row's
-test, which runs first, would end such a hang after 4,000 cycles. The run of
-M24 on the pipelined multiplier kept no log, so the test and the check that
-ended it are not recorded, and the results of section 9.4 name no test for
-it.
+test, which runs first, would end such a hang after 4,000 cycles. In the CI
+run of section 5.5 ``regs_access`` was the first test to fail on M24.
 
 9.3 Rows that left the table
 ----------------------------
@@ -2157,15 +2152,11 @@ now names its new line. M08 names the new line of the pair address in
 
 The table holds 30 rows. The latest run of the whole table was the
 ``make mutants`` step of the ``.ci/run`` of section 5.5, on the current RTL
-and table, M36 included. It took 960 s and ended with 30 passed. A row that
-is not marked equivalent or waived passes only when it is killed, and a row
-marked equivalent only when its eqy proof passes, so the 25 killed rows
-below were killed and the 4 equivalent rows were proved equivalent in that
-run. The waived row M09 passes whether it survives or not. The per-row
-lines of that run, which name the test that failed first on each killed
-row, are not recorded in this plan, so the tests named below come from the
-earlier runs described after the table. The figures of that run will be
-replaced by those of the next CI run.
+and table. It took 438 s and ended with ``mutants: 30 passed, 0 failed``. A
+row that is not marked equivalent or waived passes only when it is killed,
+and a row marked equivalent only when its eqy proof passes. The waived row
+M09 passes whether it survives or not, and it survived. The test named for
+each killed row below is the one that failed first on it in that run.
 
 .. list-table::
    :header-rows: 1
@@ -2178,9 +2169,9 @@ replaced by those of the next CI run.
      - 25
      - M01, M13 ``warp_zero_flow``; M07, M15 ``warp_translate``; M03, M12
        ``stage_w1001_random_dense``; M05 ``iter2_later_w17_streams``; M04,
-       M06, M14 ``grad_noise_w1001_burst``; M08, M11
-       ``pyr_levels2_32x32_noise``; M22, M30 ``regs_access``; M24 not
-       recorded (section 9.2); M18, M27 ``stop_mid``; M21, M23, M26, M29,
+       M06 ``grad_noise_w1001_burst``; M14 ``grad_flush_mid_w251``; M08, M11
+       ``pyr_levels2_32x32_noise``; M22, M24, M30 ``regs_access``; M18, M27
+       ``stop_mid``; M21, M23, M26, M29,
        M31, M35, M36 ``sizes_1byte``; M32 ``warp_rotate_4deg``
    * - proved equivalent
      - 4
