@@ -653,10 +653,10 @@ The unit layouts of the current RTL and constraint file that have finished
 are listed below, with slack in ps as read by ``syn/report.py`` and the peak
 memory of detailed routing. Each was laid out from the checkout of one
 commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
-and the rest of the iteration unit and 1e48a0b for the register unit, whose
-unit RTL files, flow configuration and constraint file are the same as
-today's. They ran with one or two router threads, beside the CI run and
-other layouts at low priority.
+and the rest of the iteration unit, 1e48a0b for the register unit and
+077a16c for the sequencer, whose unit RTL files, flow configuration and
+constraint file are the same as today's. They ran with one to three router
+threads, beside the CI run and other layouts at low priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
 Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
@@ -666,11 +666,14 @@ route       2,107   0       +1052.5 / +15.9  +1240.5 / +3.8   2.6 GB   pass
 iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
 regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
 grad        20,905  6       +552.2 / +38.9   +1171.7 / -1.7   7.5 GB   fail
+seq         22,167  0       +528.3 / +13.1   +1001.1 / +2.4   7.5 GB   pass
 ==========  ======  ======  ===============  ===============  =======  ======
 
-Every net of the five is routed with no DRC violation, and both supply nets
+Every net of the six is routed with no DRC violation, and both supply nets
 reach every cell. The register unit (2,155 um2 of cells) routed with one
-thread in a flow of 3.2 h, and the gradient unit with two threads in 3.8 h.
+thread in a flow of 3.2 h, the gradient unit with two threads in 3.8 h and
+the sequencer (3,094 um2) with three threads in 1.5 h, of which detailed
+routing took 54 min.
 
 The gradient unit misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path,
 from the flop ``beat_in_sample[27]`` to data input 13 of its 32x46 sample
