@@ -67,6 +67,14 @@ endif
 # can move the fast-corner hold slack below zero. A 20 ps margin runs into the
 # buffer limit on the input paths of the register unit.
 export HOLD_SLACK_MARGIN = 5
+
+# On a line RAM data input of the iteration stage the BC hold slack fell from
+# the 5 ps margin of the repair after global routing to -2.7 ps after detailed
+# routing and extraction, so the stage is repaired with a wider margin. Only
+# this unit reads the block.
+ifeq ($(SGOF_UNIT),iter_stage)
+export HOLD_SLACK_MARGIN = 15
+endif
 export PLACE_DENSITY    = 0.55
 
 # One clock tree for macros and registers. The fakeram macros carry no
