@@ -15,7 +15,7 @@ case could show were kept. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-14). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-15). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -349,3 +349,16 @@ listed below.
        macro, or a tree that balances the macro pins against their feeding
        flops. Listed in the known issues (Layout).
      - ``make pnr``: gradient unit (fails)
+   * - CL-15
+     - The first layout of the iteration stage misses hold at BC by 2.69 ps
+       on row RAM data inputs. The macro needs 50 ps of hold plus the 50 ps
+       clock uncertainty, and the repair after global routing left the path
+       at its 5 ps margin by the estimate, from which the extraction after
+       detailed routing took 7.7 ps. The macro gets the clock before the
+       feeding flop, so the cause is not skew.
+     - medium
+     - The stage is repaired with a 15 ps hold margin, in a block of the flow
+       configuration that only the stage reads. The repairs after CTS and
+       global routing reach +15.0 ps on the first layout's placement.
+     - ``make pnr``: iteration stage (second layout, detailed routing not
+       yet run)

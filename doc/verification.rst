@@ -1150,9 +1150,13 @@ The project aims at about ten minutes for ``make lint``, ``make elab`` and
 ``make formal`` and ``make mutants`` together, and the whole of CI within two
 hours on a 2-core machine. In the run above the first three took 14.3 min and
 miss their aim, and the other three took 14.5 min together, inside theirs on
-this machine. The run was not made on a 2-core machine. ``make test`` needed
-about 5,100 s of CPU time in it, so by that estimate alone it would take
-about 43 min on an idle 2-core machine. An earlier CI run, beside four unit
+this machine. A second ``.ci/run`` of the same commit was pinned to two
+cores with ``taskset``, so that ``nproc`` gave 2 and every step ran two
+workers, while unit layouts ran on the other six cores. It passed in
+50.5 min: lint 24 s, elab 53 s, test 1,859 s (366 passed), coverage 11 s,
+formal 382 s and mutants 700 s, inside the two hours allowed on a 2-core
+machine. The two cores were not a separate machine, so memory and cache
+were shared with the layouts. An earlier CI run, beside four unit
 layouts in detailed routing, took 53.6 min, with 1,423 s for ``make test``.
 
 The steps below are an earlier measurement, made one after another in one
