@@ -15,7 +15,7 @@ case could show were kept. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-15). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-16). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -362,3 +362,15 @@ listed below.
        global routing reach +15.0 ps on the first layout's placement.
      - ``make pnr``: iteration stage (second layout, detailed routing not
        yet run)
+   * - CL-16
+     - The DMA unit layout misses hold at BC by 13.76 ps (TNS -100.86 ps)
+       into a register-file macro of a read beat buffer. The macro's clock
+       pin hangs from a sixth-level clock buffer through 63.6 ps of wire at
+       BC and gets the clock 33.7 ps after the feeding flop, and the
+       extraction after detailed routing took 18.8 ps from the 5 ps margin
+       that the repairs reached on the estimates. This is the skew of CL-14.
+     - medium
+     - Not fixed. The fixes left are a clock buffer placed beside each macro
+       (the macro clustering options of CTS) or a flop for the macro inputs
+       placed beside it.
+     - ``make pnr``: DMA unit (fails)

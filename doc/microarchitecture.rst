@@ -654,7 +654,8 @@ are listed below, with slack in ps as read by ``syn/report.py`` and the peak
 memory of detailed routing. Each was laid out from the checkout of one
 commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
 and the rest of the iteration unit, 1e48a0b for the register unit and
-077a16c for the sequencer and the first layout of the iteration stage, whose
+077a16c for the sequencer, the DMA unit and the first layout of the
+iteration stage, whose
 unit RTL files, flow configuration and constraint file are the same as
 today's, except the hold margin that the iteration stage has had since
 (below). They ran with one to three router
@@ -670,9 +671,10 @@ regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
 grad        20,905  6       +552.2 / +38.9   +1171.7 / -1.7   7.5 GB   fail
 seq         22,167  0       +528.3 / +13.1   +1001.1 / +2.4   7.5 GB   pass
 iter_stage  28,969  10      +470.7 / +24.5   +1196.5 / -2.7   10.2 GB  fail
+dma         53,818  23      +490.6 / +13.0   +651.1 / -13.8   19.8 GB  fail
 ==========  ======  ======  ===============  ===============  =======  ======
 
-Every net of the seven is routed with no DRC violation, and both supply
+Every net of the eight is routed with no DRC violation, and both supply
 nets reach every cell. The register unit (2,155 um2 of cells) routed with one
 thread in a flow of 3.2 h, the gradient unit with two threads in 3.8 h and
 the sequencer (3,094 um2) with three threads in 1.5 h, of which detailed
@@ -709,6 +711,23 @@ layout has not run, because it needs about 10 GB and could not run beside
 the DMA unit's, so the stage has no finished layout on the current
 configuration.
 
+The DMA unit (12,911 um2 of cells) misses hold at BC by 13.76 ps (TNS
+-100.86 ps). Its detailed routing ran with five threads in 1.47 h and
+peaked at 19.8 GB; the flow was stopped after global routing while the
+sequencer routed, and resumed from that result. The worst path runs from
+the flop ``r_data[39]`` to write data input 39 of a 128x64 register-file
+macro of the read beat buffer of channel 0. The macro's clock pin hangs from
+a sixth-level clock buffer through a wire of 63.6 ps at BC, so it gets the
+clock 33.7 ps after the feeding flop. The repairs after CTS (7,999 hold
+buffers) and after global routing (159 more) reached their 5 ps margin by
+the estimates, from which the extraction after detailed routing took
+18.8 ps. This is the skew of the gradient unit's miss, a long wire to a
+macro clock pin that the estimate before detailed routing does not see, and
+a wider repair margin alone would have to cover it. The fixes left are the
+same: a clock buffer placed beside each macro (the macro clustering
+options of CTS), or a flop for the macro inputs placed beside it. Neither
+was tried; the unit has had one finished layout.
+
 The unit layouts below were made on the RTL before every unit port was
 registered and with the earlier minimum port delays of 50 ps at both ends
 (section 7.2), so none of them stands for the current RTL. They are listed
@@ -738,13 +757,12 @@ estimates after global routing (after CTS for the DMA unit). At that point the
 gradient unit's estimate had one hold violation and the others none. The
 memory column gives the most that detailed routing had used when it was
 stopped, in its first or second iteration, with one thread (pyramid and
-register units) or two. The DMA unit had 7,386 hold buffers from CTS, and the
-peak memory of its detailed routing is still not measured. Should it not fit,
-the unit splits into a read side (the read ports, fills, AR arbiter, R
-routing and error slots, about 20,000 cells) and a write side (the write
-ports, AW arbiter, W and B logic, about 27,500 cells). The split is not
-built, and the error report of a B response would need a register before
-it crosses between the two. The warp unit was
+register units) or two. The DMA unit had 7,386 hold buffers from CTS. Its
+detailed routing on the current RTL peaked at 19.8 GB (above), so it fits the
+build machine alone and the unit is laid out whole. The split that was kept
+in reserve, a read side (the read ports, fills, AR arbiter, R routing and
+error slots, about 20,000 cells) and a write side (the write ports, AW
+arbiter, W and B logic, about 27,500 cells), is not built. The warp unit was
 not laid out again. This table replaces the layouts of the earlier RTL, made
 with the separate macro clock tree, on which the gradient unit missed hold at
 BC by 3.5 ps and the warp unit left two buffers without a ground connection
