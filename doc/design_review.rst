@@ -358,10 +358,12 @@ listed below.
        feeding flop, so the cause is not skew.
      - medium
      - The stage is repaired with a 15 ps hold margin, in a block of the flow
-       configuration that only the stage reads. The repairs after CTS and
-       global routing reach +15.0 ps on the first layout's placement.
-     - ``make pnr``: iteration stage (second layout, detailed routing not
-       yet run)
+       configuration that only the stage reads. On its second layout the
+       repairs reach +15.0 ps by the estimates, and extraction takes 15.7 ps
+       from one path into a row RAM macro, so the stage still misses by
+       0.73 ps. Not fixed further; a hold repair on the extracted
+       parasitics after detailed routing is the fix left.
+     - ``make pnr``: iteration stage (fails by 0.73 ps)
    * - CL-16
      - The DMA unit layout misses hold at BC by 13.76 ps (TNS -100.86 ps)
        into a register-file macro of a read beat buffer. The macro's clock

@@ -654,11 +654,9 @@ are listed below, with slack in ps as read by ``syn/report.py`` and the peak
 memory of detailed routing. Each was laid out from the checkout of one
 commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
 and the rest of the iteration unit, 1e48a0b for the register unit and
-077a16c for the sequencer, the DMA unit and the first layout of the
-iteration stage, whose
-unit RTL files, flow configuration and constraint file are the same as
-today's, except the hold margin that the iteration stage has had since
-(below). They ran with one to three router
+077a16c for the sequencer and the DMA unit and 98242c7 for the iteration
+stage, whose unit RTL files, flow configuration and constraint file are
+the same as today's. They ran with one to three router
 threads, beside the CI run and other layouts at low priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
@@ -670,7 +668,7 @@ iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
 regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
 grad        20,905  6       +552.2 / +38.9   +1171.7 / -1.7   7.5 GB   fail
 seq         22,167  0       +528.3 / +13.1   +1001.1 / +2.4   7.5 GB   pass
-iter_stage  28,969  10      +470.7 / +24.5   +1196.5 / -2.7   10.2 GB  fail
+iter_stage  28,969  10      +462.0 / +44.0   +1183.7 / -0.7   11.2 GB  fail
 dma         53,818  23      +490.6 / +13.0   +651.1 / -13.8   19.8 GB  fail
 ==========  ======  ======  ===============  ===============  =======  ======
 
@@ -694,22 +692,28 @@ flop for the RAM inputs placed beside the macro, or a clock tree that
 balances the macro pins against the flops that feed them. Neither was
 tried.
 
-The first layout of the iteration stage (6,213 um2 of cells, three router
-threads, a flow of 1.75 h) misses hold at BC by 2.69 ps (TNS -7.85 ps), on
-data inputs of its row RAM macros, with the flow configuration of the other
-units. Here the macro gets the clock 9.5 ps before the flop that feeds it,
-so the cause is not skew. The macro needs 50 ps of hold and the clock
+The iteration stage misses hold at BC by 0.73 ps on one path, after two
+layouts. The first (6,213 um2 of cells, three router threads, a flow of
+1.75 h, 10.2 GB in detailed routing), made with the flow configuration of
+the other units, missed by 2.69 ps (TNS -7.85 ps) on data inputs of its row
+RAM macros. There the macro got the clock 9.5 ps before the flop that feeds
+it, so the cause was not skew. The macro needs 50 ps of hold and the clock
 uncertainty adds 50 ps, and the repair after global routing, with its
 margin of 5 ps, left the path at that margin by the estimate of global
 routing, from which the extraction after detailed routing took 7.7 ps. The
 stage is now repaired with a 15 ps margin (``HOLD_SLACK_MARGIN`` in a block
 of the flow configuration that only the stage reads, so no other unit's
-layout changes). On the same placement, the repair after CTS then inserted
-5,361 hold buffers instead of 2,976 and reached +15.0 ps, and the repair
-after global routing inserted 73 more. Detailed routing of that second
-layout has not run, because it needs about 10 GB and could not run beside
-the DMA unit's, so the stage has no finished layout on the current
-configuration.
+layout changes). The second layout, from the same placement, had 5,361
+hold buffers from the repair after CTS instead of 2,976 and 73 more after
+global routing, both repairs reaching +15.0 ps by the estimates. Its
+detailed routing ran with six threads in 32 min and peaked at 11.2 GB. It
+misses by 0.73 ps (TNS -0.73 ps) on one path, from ``item_prev_q[31]`` to
+data input 31 of a 128x64 row RAM macro, whose last wire into the macro
+pin has 20.0 ps of delay at BC. The extraction took 15.7 ps from that
+path, so no fixed repair margin bounds the error on nets into macro pins.
+The fixes left are a hold repair on the extracted parasitics after detailed
+routing, or macro pin access that global routing estimates well. Neither
+was tried.
 
 The DMA unit (12,911 um2 of cells) misses hold at BC by 13.76 ps (TNS
 -100.86 ps). Its detailed routing ran with five threads in 1.47 h and
