@@ -656,7 +656,8 @@ commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
 and the rest of the iteration unit, 1e48a0b for the register unit and
 077a16c for the sequencer and the DMA unit and 98242c7 for the iteration
 stage, whose unit RTL files, flow configuration and constraint file are
-the same as today's. They ran with one to three router
+the same as today's. The flow configuration has changed since the other
+layouts only in a block that only the iteration stage reads. They ran with one to three router
 threads, beside the CI run and other layouts at low priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
