@@ -657,8 +657,9 @@ and the rest of the iteration unit, 1e48a0b for the register unit and
 077a16c for the sequencer and the DMA unit and 98242c7 for the iteration
 stage, whose unit RTL files, flow configuration and constraint file are
 the same as today's. The flow configuration has changed since the other
-layouts only in a block that only the iteration stage reads. They ran with one to three router
-threads, beside the CI run and other layouts at low priority.
+layouts only in a block that only the iteration stage reads. They ran
+with one to six router threads, beside CI runs and other layouts at low
+priority.
 
 ==========  ======  ======  ===============  ===============  =======  ======
 Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
