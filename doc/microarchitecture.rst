@@ -900,6 +900,27 @@ hold by 9.3 ps at BC. Paths into or out of a synthesized unit still miss
 hold by up to 2.4 ps at BC, because those netlists have no hold repair, and
 they are not a layout result.
 
+A second mixed run was made with the sequencer, the DMA unit and the
+iteration stage routed (the layouts of the table above; the stage's second
+layout) and the synthesized netlists of the rest, again listing every pair
+(``TOP_STA_PATHS=200``). The chip clock tree model put the reference flops
+of the three at 175.6, 253.5 and 211.0 ps at WC and 92.1, 135.0 and 112.0 ps
+at BC, and lined them up. The one pair of routed units that share ports,
+the sequencer and the DMA unit, is listed below in ps. The iteration stage
+meets only the rest of the iteration unit, which was synthesized in this
+run.
+
+=================================  =====================  =====================
+Pair of routed units               Hold WC / BC           Setup WC / BC
+=================================  =====================  =====================
+sequencer to DMA unit              +98.7 / +17.8          +1,148.4 / +1,583.6
+DMA unit to sequencer              +105.2 / +19.9         +1,480.4 / +1,734.9
+=================================  =====================  =====================
+
+Paths into or out of a synthesized unit miss hold by up to 6.3 ps at BC in
+this run (the synthesized router into the DMA unit), which, as above, is not
+a layout result.
+
 7.5 Unit ports
 --------------
 
