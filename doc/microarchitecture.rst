@@ -1067,8 +1067,9 @@ grad        every port toward another unit: pass      ``rec_ready_i`` and ``rec_
 seq         every port: pass control, the job port    none
             (``job_start_i``, ``job_desc_i``,
             ``job_abort_req_i``, ``job_fail_o``,
-            ``job_cpl_valid_o``, ``job_cpl_o``), the
-            DMA commands, stop, idle and error report
+            ``job_cpl_valid_o``, ``job_cpl_o``),
+            the DMA commands, stop, idle and error
+            report
 pyr         every port: pass control, frame stream,   ``lvl1_ready_i`` to ``lvl3_ready_i``
             credit returns, write streams             drive nothing.
 regs        the job port, the APB inputs,             ``pready_o``, a flop gated with
@@ -1078,7 +1079,7 @@ regs        the job port, the APB inputs,             ``pready_o``, a flop gated
 route       every port: pass control, the streams,    none
             readies, credit grants, takes and
             returns of every unit
-iter stage  every port: pass control, iteration      none
+iter stage  every port: pass control, iteration       none
             number, input and output beats
 iter        every port: pass control, flow and        none
             record streams, credit grant and take,
