@@ -1115,8 +1115,9 @@ full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
 The latest timed run of the checks is a ``.ci/run`` of the current RTL and
 testbench on a clean clone with an empty HOME, which passed in 29.1 min on
 the 8-core build machine while three unit layouts ran beside it at low
-priority. Its steps are listed below. After it only the documents and one
-comment of the top-level testbench changed.
+priority. Its steps are listed below. After it only the documents, one
+comment of the top-level testbench and the layout configuration of the
+iteration stage, which CI does not use, changed.
 
 .. list-table::
    :header-rows: 1
