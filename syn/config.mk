@@ -68,13 +68,6 @@ endif
 # buffer limit on the input paths of the register unit.
 export HOLD_SLACK_MARGIN = 5
 
-# On a line RAM data input of the iteration stage the BC hold slack fell from
-# the 5 ps margin of the repair after global routing to -2.7 ps after detailed
-# routing and extraction, so the stage is repaired with a wider margin. Only
-# this unit reads the block.
-ifeq ($(SGOF_UNIT),iter_stage)
-export HOLD_SLACK_MARGIN = 15
-endif
 export PLACE_DENSITY    = 0.55
 
 # One clock tree for macros and registers. The fakeram macros carry no
@@ -97,10 +90,13 @@ export MACRO_ROWS_HALO_X = 4
 # 125 ps after the flop that feeds it; the extraction after detailed routing
 # took 18.8 ps from the hold slack of such a path in the DMA unit. Clusters of
 # at most 10 sinks within 20 um put a leaf buffer beside most macros (DMA: all
-# within 13 um; warp: 49 of 58 clock pins), and the wider hold margin covers the rest of the gap between
-# estimate and extraction. A 15 ps margin runs into the buffer limit of the
-# DMA unit. Only these two units read the block.
-ifneq ($(filter $(SGOF_UNIT),dma warp),)
+# within 13 um; warp: 49 of 58 clock pins), and the wider hold margin covers
+# the rest of the gap between estimate and extraction. A 15 ps margin runs
+# into the buffer limit of the DMA unit. The gradient unit and the iteration
+# stage missed hold at BC into a line RAM macro with the defaults (1.66 ps and,
+# with a 15 ps margin of their own, 0.73 ps), so they read the block too. The
+# other units were laid out without it and do not read it.
+ifneq ($(filter $(SGOF_UNIT),dma warp grad iter_stage),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay \
                   -sink_clustering_max_diameter 20 -sink_clustering_size 10
 export HOLD_SLACK_MARGIN = 10
