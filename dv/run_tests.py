@@ -5,10 +5,11 @@
 """Runs the tests named in tests.txt files.
 
 A line is `<name> <top> [-GParam=value ...] [+plusarg ...] [gen=<args>]
-[post=<args>] [timeout=<seconds>]`, or `<name> py <script> [args ...]` for a Python check. After a
+[sgmgen=<args>] [post=<args>] [timeout=<seconds>]`, or `<name> py <script> [args ...]` for a Python check. After a
 passing simulation, post= runs dv/model/flow_error.py on the case and on the
 flow file named by +flow_dump, with the given arguments, and its exit code
-decides the test. Tests named in dv/known_issues.txt run and are reported, but
+decides the test. sgmgen= writes a stereo engine case with
+dv/model/sgm/gen_case.py instead of gen=. Tests named in dv/known_issues.txt run and are reported, but
 do not fail the run.
 
 With --coverage the models are built with line and cover-point coverage, each
@@ -42,7 +43,8 @@ def parse_list(path):
         if not line or line.startswith("#"):
             continue
         tokens = shlex.split(line)
-        test = {"name": tokens[0], "folder": folder, "params": [], "plusargs": [], "gen": None, "post": None}
+        test = {"name": tokens[0], "folder": folder, "params": [], "plusargs": [], "gen": None, "post": None,
+                "generator": "dv/model/gen_case.py"}
         if tokens[1] == "py":
             test["py"] = tokens[2:]
         else:
@@ -54,6 +56,9 @@ def parse_list(path):
                     test["plusargs"].append(token)
                 elif token.startswith("gen="):
                     test["gen"] = token[4:].split(",")
+                elif token.startswith("sgmgen="):
+                    test["gen"] = token[7:].split(",")
+                    test["generator"] = "dv/model/sgm/gen_case.py"
                 elif token.startswith("timeout="):
                     test["timeout"] = int(token[8:])
                 elif token.startswith("post="):
@@ -241,7 +246,7 @@ def run(test, key, timeout):
             cmd = [str(BUILD / "sim" / key / "obj" / "sim")] + test["plusargs"]
             if test["gen"] is not None:
                 case = out / "case"
-                gen = [sys.executable, str(ROOT / "dv/model/gen_case.py")] + test["gen"] + ["--out", str(case)]
+                gen = [sys.executable, str(ROOT / test["generator"])] + test["gen"] + ["--out", str(case)]
                 result = subprocess.run(gen, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                         text=True, timeout=timeout)
                 if result.returncode != 0:
