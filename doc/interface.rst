@@ -349,9 +349,11 @@ Case                              Rate
 ================================  ==============================================
 Rows of 256 bytes or more         One pixel per clock per pass, plus the fill
                                   and drain of the pass datapath
-First pass, any flow field        At most 17 cycles per pixel, at one beat per
-                                  clock of line-fill bandwidth and a fill round
-                                  trip of at most 128 cycles (section 7.1)
+First pass, any flow field        At most ``max(R, 128) / 8 + 1`` cycles per
+                                  pixel at one beat per clock of line-fill
+                                  bandwidth, where R is the longest fill round
+                                  trip of the pass in cycles (section 7.1), so
+                                  17 while R is at most 128
 Rows under 256 bytes              The bound of section 7.1
 ================================  ==============================================
 
@@ -419,8 +421,13 @@ rows of the cache. The first-pass terms also need the line fills to keep up
 with the warp, as the first-pass rate above does: a round trip of at most
 128 cycles for a four-beat fill, from its issue in the tag stage of the warp
 unit to its last beat leaving the unit's response buffer (Sungrebe-OF
-Microarchitecture, section 5). With a longer round
-trip the first pass is bounded only by the 17 cycles per pixel of that rate.
+Microarchitecture, section 5). With a longer round trip the first pass is
+bounded only by the first-pass rate above at that round trip.
+
+The first-pass rate holds at any round trip R. The 32 fill tracking entries
+hold 128 beats, each for one round trip, and a pixel needs at most 16 beats
+and one retire slot, so a pixel takes at most ``max(R, 128) / 8 + 1``
+cycles.
 
 The pads follow the last pixel and need no read, so they are added to the
 pixel time. The chain latency is one cycle in the input buffer of the head

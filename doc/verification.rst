@@ -794,7 +794,8 @@ passing simulation, and the test fails if the script fails or is missing.
      - ``fill_rules_rough_random_ready``
    * - First-pass rate on rough flow
      - ``rough_flash`` at 1280x64, three levels, 100-cycle read latency,
-       against 17 cycles a pixel (section 5.4)
+       against ``max(R, 128) / 8 + 1`` cycles a pixel at the measured
+       round trip R (section 5.4)
      - ``first_pass_rough_flash_1280``
    * - Cycle and traffic targets
      - ``perf_translate``, the four fixed accuracy scenes,
@@ -987,14 +988,17 @@ it ends with its own last B response. The cycles of a first pass are
 therefore counted from the last B response before it, or from the push for
 the first pass of a job, to its own last B response. With
 ``+first_pass_target=<cycles>`` the testbench divides them by the pixels of
-the level and checks the result against the target. The worst case that
-the Sungrebe-OF Interface Datasheet, section 7, states for a first pass is
-17 cycles a pixel, at one beat per clock of line-fill bandwidth and a fill
-round trip under 128 cycles. The memory model returns one beat per clock on
-R, shared by the channel reads and the fills. The testbench also prints the
-longest fill round trip of each pass seen at the port, from the AR
-handshake to the last R beat. It is only a lower bound of the round trip of
-the stated figure, which starts when the warp unit issues the fill. Neither
+the level and checks the result against the target. With
+``+first_pass_bound`` it checks each first pass against the worst case that
+the Sungrebe-OF Interface Datasheet, section 7, states at the pass's own fill
+round trip R, ``max(R, 128) / 8 + 1`` cycles a pixel. The memory model
+returns one beat per clock on R, shared by the channel reads and the fills.
+The testbench takes the longest fill round trip of each pass seen at the
+port, from the AR handshake to the last R beat, and adds the 6 cycles that
+the warp unit spends of the stated round trip (Sungrebe-OF
+Microarchitecture, section 5). A wait of a fill for the AR channel is not
+seen at the port, so the round trip taken is a lower bound of the stated
+one and the bound checked is never looser than the stated bound. Neither
 the datasheet nor the Sungrebe-OF Microarchitecture states a bound on the
 wait of a fill for the AR channel that can be observed at the chip ports, so
 no such wait is checked.
@@ -1007,30 +1011,36 @@ rule was not tried this way.
 
 The figures of ``first_pass_rough_flash_1280`` on the current RTL are listed
 below. They were measured by ``make test`` on the default build at a read
-latency of 100 cycles and a write latency of 20. The longest fill round trips
-that the test printed for the three levels lie between 159 and 189 cycles.
-The round trip of each level and the fill counts of that run were not kept.
+latency of 100 cycles and a write latency of 20, with ``+first_pass_bound``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 30 40
+   :widths: 16 16 22 22 24
 
    * - Level
      - Pixels
+     - Fill round trip at the port
      - Cycles a pixel
+     - Bound at that round trip
    * - 2
      - 5,120
-     - 1.44
+     - 170
+     - 1.45
+     - 23.00
    * - 1
      - 20,480
+     - 160
      - 2.24
+     - 21.75
    * - 0
      - 81,920
-     - 3.80
+     - 159
+     - 3.81
+     - 21.62
 
-Each level stays far below 17 cycles a pixel. The longest fill round trips
-exceed 128 cycles, because a 100-cycle latency and the fills queued ahead on
-R add up, so the test runs outside the condition of the stated figure.
+Each level stays far below its bound. The round trips exceed 128 cycles,
+because a 100-cycle latency and the fills queued ahead on R add up, and the
+bound is taken at the round trip of each pass.
 
 An earlier run of the test by ``make test``, on an earlier RTL, gave 1.44,
 2.23 and 3.78 cycles a pixel at levels 2, 1 and 0 and round trips of 170, 160
@@ -1883,15 +1893,26 @@ table was run on the copy. A fault makes the induction fail, which
      - UNKNOWN, the emit and pixel flag assertions of ``sgof_iter_stage_inv``
        fail in the induction step
 
-The three faults were run on the stage before its port registers. On the
-registered stage only the last one was run again, with the same result: the
-emit and pixel flag assertions of ``sgof_iter_stage_inv`` fail in the
-induction step and ``order_prove`` ends UNKNOWN. The other two were not run
-again. A failed induction step gives no trace from reset. The faults were not
-run as bounded proofs, so no trace of a property failure from reset was
-produced for them. An earlier run of the property test ``props2_w16_h4_gaps`` on the
-same three faults failed ``a_window_word``, ``a_out_raster`` and
-``a_window_made`` of the SVA checkers. It was not repeated.
+All three faults were run on the current stage, each on its own copy, with
+SymbiYosys in prove mode at the depth of the task. Each base case passed and
+each induction step failed, so each task ended UNKNOWN, which
+``run_formal.py`` counts as a failure. The failing assertions were these:
+
+* ``left_b`` never set: the left-edge assertion of ``sgof_iter_stage_inv``
+  (``left_b`` against the centre column) in ``window_prove``;
+* record from ``rec_q[StepNext-1]``: the record tag assertion of
+  ``sgof_iter_order_prop`` and the output record assertion of
+  ``sgof_iter_stage_inv`` in ``order_prove``;
+* ``emit_a`` tied high: the emit and pixel flag assertions of
+  ``sgof_iter_stage_inv`` (``emit_b`` and ``real_b`` against the centre row
+  and index) in ``order_prove``.
+
+A failed induction step gives no trace from reset. The faults were not run
+as bounded proofs, so no trace of a property failure from reset was
+produced for them. An earlier run of the property test
+``props2_w16_h4_gaps`` on the three faults, on the stage before its port
+registers, failed ``a_window_word``, ``a_out_raster`` and ``a_window_made``
+of the SVA checkers. It was not repeated on the current stage.
 
 8.8 Read cache of the warp unit
 -------------------------------

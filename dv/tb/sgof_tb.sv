@@ -1343,7 +1343,8 @@ module sgof_tb;
       $display("figure: %s takes %0d line-fill beats of at most %0d", name, stats_fill_beats(), bound_fill_beats);
       figure(name, cpl_cycles, target, 1);
     end
-    if ($value$plusargs("first_pass_target=%d", target)) first_pass_figures(target);
+    if ($value$plusargs("first_pass_target=%d", target)) first_pass_figures(real'(target), 1'b0);
+    else if ($test$plusargs("first_pass_bound")) first_pass_figures(0.0, 1'b1);
 
     if (expect_result == ResDone) begin
       if (PYR_LEVELS > 1) compare_pyramid($sformatf("job run %0d", repeats - 1));
@@ -1544,22 +1545,37 @@ module sgof_tb;
   endtask
 
   // Cycles a pixel of every first pass of the last run, from the last B of
-  // the pass before it to its own last B, against the stated worst case
-  task automatic first_pass_figures(int unsigned target);
+  // the pass before it to its own last B, against a fixed target or against
+  // the worst case at the pass's own fill round trip
+  task automatic first_pass_figures(real target, bit at_round_trip);
     /* verilator no_inline_task */
     longint unsigned pixels;
+    real             limit;
     int              seen;
     seen = 0;
     foreach (passes[i]) begin
       if (passes[i].kind != PassFirst) continue;
       pixels = longint'(level_dim(desc_width(desc), passes[i].level)) *
                level_dim(desc_height(desc), passes[i].level);
+      limit = at_round_trip ? first_pass_bound(passes[i].fill_trip_max) : target;
       figure($sformatf("first_pass_cycles_per_pixel_level_%0d", passes[i].level),
-             real'(passes[i].last_b - passes[i].open_cycle) / real'(pixels), target, 0);
+             real'(passes[i].last_b - passes[i].open_cycle) / real'(pixels), limit, 0);
       seen++;
     end
     if (seen != int'(PYR_LEVELS)) $fatal(1, "figure: %0d first passes seen, the job has %0d levels", seen, PYR_LEVELS);
   endtask
+
+  // The stated round trip runs from the fill's issue in the warp unit to its
+  // last beat leaving the response buffer, 6 cycles more than the port sees
+  // from AR to the last R beat. A wait for the AR channel is not seen at the
+  // port, so the bound taken here is never looser than the stated one.
+  localparam int unsigned WarpTripCycles = 6;
+
+  function automatic real first_pass_bound(longint unsigned port_trip);
+    real trip;
+    trip = real'(port_trip + WarpTripCycles);
+    return (trip > 128.0 ? trip / 8.0 : 16.0) + 1.0;
+  endfunction
 
   // Check that the expected flow really exercises what the test claims
   function automatic void expect_flow_property(bit saturation);

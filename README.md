@@ -105,7 +105,7 @@ Each figure below names the make target that measured it.
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
 | First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.95 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
-| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | 17 | 3.80, 2.24 and 1.44 | yes, but outside the round trip the figure assumes (known issues, Fill wait) | `make test` (first_pass_rough_flash_1280) |
+| First-pass cycles per pixel at the top level, rough flow at 1280 wide, levels 0, 1 and 2 | max(R, 128) / 8 + 1 at the fill round trip R: 21.62, 21.75 and 23.00 | 3.81, 2.24 and 1.45 | yes | `make test` (first_pass_rough_flash_1280) |
 | Longest wait of a line fill and of a channel read for the AR channel, in free AR cycles | 1 and 3 (stated) | asserted in every simulation, no assertion failure | yes | `make test` (fill_wait, fill_wait_slow_ar and the DMA checker) |
 | Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
@@ -133,10 +133,10 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 |---|---|
 | Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1, where the history of the bound keeps the first figure of 19,131 and why each later figure changed). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a four-beat line fill makes its round trip in at most the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
 | First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
-| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. The testbench's line-fill length rule was not tried on an altered copy of the testbench (verification plan, section 5.4). `first_pass_rough_flash_1280` measures 3.80, 2.24 and 1.44 cycles per pixel at levels 0, 1 and 2 against the stated worst case of 17. That figure assumes a round trip of at most 128 cycles from the issue of a four-beat fill in the warp unit to its last beat leaving the unit's response buffer, with no other fill ahead of it. The warp unit takes 6 of those cycles and the three beats after the first 3 more, so the DMA and the memory must return the first beat within 119 cycles of the request handshake (microarchitecture, section 5). At 100 cycles of read latency the round trips seen under load reach 159 to 189 cycles, so the test runs outside that condition. |
+| Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. The testbench's line-fill length rule was not tried on an altered copy of the testbench (verification plan, section 5.4). The stated worst case of a first pass is `max(R, 128) / 8 + 1` cycles per pixel at a fill round trip of R cycles (interface datasheet, section 7). `first_pass_rough_flash_1280` measures 3.81, 2.24 and 1.45 cycles per pixel at levels 0, 1 and 2 and checks each against the bound at the round trip it measured at the port plus the 6 cycles of the warp unit (21.62, 21.75 and 23.00), a lower bound of the stated round trip because a fill's wait for the AR channel is not seen at the port. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
-| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. Two of the three faults planted in the stage array to show that the proofs can fail were not run again on the registered stage (verification plan, section 8.7). |
+| Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. The three faults planted in the stage array to show that the proofs can fail were each run on a copy of the current stage, and each makes its proof fail in the induction step (verification plan, section 8.7). |
 | Unit ports | Every unit port toward another unit is registered on both sides and passes the port audit (`syn/port_audit.sh`, microarchitecture, section 7.5). On the chip side `pready_o` is a flop gated with `rst_ni`, so that PREADY is low in every reset cycle, and the AXI VALID and READY outputs are gated the same way. These inputs are at the limit of four gate levels (microarchitecture, section 7.5): four of the rest of the iteration unit, `pass_start_i` of the warp unit, one ready into the router, `rd0_ready_i` of the DMA unit, `job_cpl_valid_i` of the register unit and `dma_err_valid_i` of the sequencer, and on the chip side `psel_i`, `penable_i` and `pstrb_i`. Another synthesis could put them past it. |
 | Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened (`+quiet_slack`) in one set of runs outside CI, the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. By the microarchitecture (section 4) the last burst after a failing R beat starts at the latest in the fourth cycle after it, one cycle inside the five, which is the case the two tests at a bus latency of 1 reach. The margin figures come from that one set of runs and are not a CI check. |
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
