@@ -248,8 +248,9 @@ Frames are 8-bit luma, one byte a pixel, row-major, row y starting at
 ``base + y * stride``. The disparity map holds one 16-bit little-endian word a
 pixel, row y starting at ``OUT_BASE + y * OUT_STRIDE``. A word is
 ``16 d + offset``, the disparity in 1/16 px, or 0xFFFF for an invalid pixel.
-Bytes of a row past ``2 W`` and of a frame row past W are never written or
-read.
+Bytes of a map row past ``2 W`` are never written. Reads move whole 16-byte
+beats, so up to 15 bytes past W of a frame row can be read, and they are not
+used.
 
 The left and right buffers span ``stride * H`` bytes from their base, and the
 map ``OUT_STRIDE * H`` bytes. Each stream is checked against the window of its

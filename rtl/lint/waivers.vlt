@@ -6,6 +6,7 @@
 
 // The package holds constants for every unit and build, so any one build leaves some unused.
 lint_off -rule UNUSEDPARAM -file "*sgof_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*sgof_sgm_pkg.sv"
 
 // Unused outputs of shared FIFOs and buffers are left open by name on purpose.
 lint_off -rule PINCONNECTEMPTY
