@@ -1,0 +1,8 @@
+rtl/sgm/agg/sgof_sgm_agg_pkg.sv
+rtl/sgm/agg/sgof_sgm_agg_port.sv
+rtl/sgm/agg/sgof_sgm_agg_lane.sv
+rtl/sgm/agg/sgof_sgm_agg_left.sv
+rtl/sgm/agg/sgof_sgm_agg_upper.sv
+rtl/sgm/agg/sgof_sgm_agg.sv
+rtl/sgm/agg/sgof_sgm_agg_port_chk.sv
+rtl/sgm/agg/sgof_sgm_agg_chk.sv

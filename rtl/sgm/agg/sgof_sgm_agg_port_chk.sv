@@ -1,0 +1,99 @@
+// =============================================================================
+// sgof_sgm_agg_port_chk.sv : staging and single-port RAM assertions
+// =============================================================================
+
+module sgof_sgm_agg_port_chk #(
+    parameter int unsigned Depth      = 256,
+    parameter int unsigned StageDepth = 15,
+    parameter int unsigned AddrW      = 8,
+    parameter int unsigned EntryW     = 144,
+    parameter int unsigned PtrW       = 4,
+    parameter int unsigned CountW     = 4
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              clear_i,
+    input logic              read_i,
+    input logic [ AddrW-1:0] read_addr_i,
+    input logic              push_i,
+    input logic [ AddrW-1:0] push_addr_i,
+    input logic              stage_ready,
+    input logic [CountW-1:0] stage_count,
+    input logic [  PtrW-1:0] stage_head,
+    input logic [EntryW-1:0] stage_mem  [StageDepth],
+    input logic              ram_en,
+    input logic              ram_we,
+    input logic [ AddrW-1:0] ram_addr
+);
+
+  // A staged word whose address is read now
+  logic read_staged;
+
+  always_comb begin
+    read_staged = 1'b0;
+    for (int entry = 0; entry < StageDepth; entry++) begin
+      if (entry < int'(stage_count)) begin
+        if (stage_mem[(int'(stage_head)+entry)%StageDepth][EntryW-1-:AddrW] == read_addr_i) begin
+          read_staged = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Single port
+  a_read_write_one_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !ram_we)
+  else $error("RAM written in a clock with a read");
+
+  a_read_reaches_ram :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> ram_en && ram_addr == read_addr_i)
+  else $error("read request does not reach the RAM");
+
+  // Addresses
+  a_read_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> 32'(read_addr_i) < Depth)
+  else $error("read address %0d past the RAM depth", read_addr_i);
+
+  a_push_addr_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_i |-> 32'(push_addr_i) < Depth)
+  else $error("staged address %0d past the RAM depth", push_addr_i);
+
+  // Staging
+  a_stage_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) push_i |-> stage_ready)
+  else $error("staging buffer full on a push");
+
+  a_read_staged_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) read_i |-> !read_staged)
+  else $error("read of address %0h while its word is still staged", read_addr_i);
+
+  // Enables only for a read or a staged word
+  a_enable_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> read_i || stage_count != '0)
+  else $error("RAM enabled with no read and no staged word");
+
+endmodule
+
+bind sgof_sgm_agg_port sgof_sgm_agg_port_chk #(
+    .Depth     (Depth),
+    .StageDepth(StageDepth),
+    .AddrW     (AddrW),
+    .EntryW    ($bits(staged_t)),
+    .PtrW      ((StageDepth > 1) ? $clog2(StageDepth) : 1),
+    .CountW    ($clog2(StageDepth + 1))
+) u_sgof_sgm_agg_port_chk (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .clear_i    (clear_i),
+    .read_i     (read_i),
+    .read_addr_i(read_addr_i),
+    .push_i     (push_i),
+    .push_addr_i(push_addr_i),
+    .stage_ready(u_stage.in_ready_o),
+    .stage_count(u_stage.count_o),
+    .stage_head (u_stage.rd_ptr),
+    .stage_mem  (u_stage.mem),
+    .ram_en     (u_ram.en_i),
+    .ram_we     (u_ram.we_i),
+    .ram_addr   (u_ram.addr_i)
+);
