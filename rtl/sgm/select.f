@@ -1,0 +1,6 @@
+rtl/sgm/select/sgof_sgm_select_min.sv
+rtl/sgm/select/sgof_sgm_select_div.sv
+rtl/sgm/select/sgof_sgm_select_right.sv
+rtl/sgm/select/sgof_sgm_select_row.sv
+rtl/sgm/select/sgof_sgm_select.sv
+rtl/sgm/select/sgof_sgm_select_chk.sv
