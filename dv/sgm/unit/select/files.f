@@ -1,0 +1,12 @@
+rtl/pkg/sgof_pkg.sv
+rtl/sgm/pkg/sgof_sgm_pkg.sv
+rtl/if/sgof_wr_if.sv
+rtl/sgm/if/sgof_sgm_ctl_if.sv
+rtl/sgm/if/sgof_sgm_sum_if.sv
+rtl/common/sgof_ram_sp.sv
+rtl/common/sgof_ram_1r1w.sv
+rtl/common/sgof_fifo.sv
+rtl/common/sgof_skid.sv
+rtl/common/sgof_fifo_chk.sv
+-f rtl/sgm/select.f
+dv/sgm/unit/select/sgof_sgm_select_tb.sv
