@@ -1,0 +1,2 @@
+rtl/sgm/cost/sgof_sgm_cost.sv
+rtl/sgm/cost/sgof_sgm_cost_chk.sv
