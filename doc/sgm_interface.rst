@@ -204,8 +204,8 @@ Code   Result        Cause
 4      ABORTED       CTRL.ABORT accepted while the job was active
 =====  ============  =========================================================
 
-An invalid job issues no memory traffic and writes its record in the cycle
-after its start. A bus or window error ends the job: from the sixth cycle
+An invalid job issues no memory traffic and writes its record six cycles
+after its start, so its cycle count is 7. A bus or window error ends the job: from the sixth cycle
 after the failing response no burst starts, the job waits for every
 outstanding burst (an issued write burst always completes its W beats),
 clears the datapath and writes its record. The first failing address is the
@@ -236,6 +236,8 @@ abort in the completion cycle of a job        the record keeps its result, the
                                               queue is emptied, no record more
 abort and an error in the same cycle          the result is ABORTED
 a second abort while the job drains           no further effect
+abort while a failed job drains               the job keeps its error result,
+                                              and the queue is emptied
 pop and a new record in the same cycle        both take effect
 staging write during a job                    affects only later pushes
 reset                                         see section 6

@@ -1,0 +1,2 @@
+rtl/sgm/seq/sgof_sgm_seq.sv
+rtl/sgm/seq/sgof_sgm_seq_chk.sv
