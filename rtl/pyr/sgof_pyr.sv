@@ -70,7 +70,7 @@ module sgof_pyr
 
   for (genvar level = 0; level < Channels; level++) begin : g_geometry
     assign level_width[level+1]  = half_up(level_width[level]);
-    assign level_height[level+1] = half_up(level_height[level]);
+    assign level_height[level+1] = DimW'(({1'b0, level_height[level]} + (DimW + 1)'(1)) >> 1);
   end
 
   // ---------------------------------------------------------------------------
