@@ -11,8 +11,16 @@ TOP_LIST   := $(wildcard dv/tb/tests.txt)
 MODEL_LIST := $(wildcard dv/model/tests.txt)
 PERF_LIST  := $(wildcard dv/tb/tests_perf.txt)
 
+# Stereo engine lists
+SGM_LISTS      := $(wildcard dv/model/sgm/tests.txt) $(sort $(wildcard dv/sgm/unit/*/tests.txt)) \
+                  $(wildcard dv/sgm/tb/tests.txt)
+SGM_PERF_LIST  := $(wildcard dv/sgm/tb/tests_perf.txt)
+
 # Shipped builds: MAX_WIDTH NUM_STAGES PYR_LEVELS
 BUILDS := 1280:8:3 320:2:1 1920:4:4 320:4:2
+
+# Shipped stereo builds: MAX_WIDTH MAX_DISP
+SGM_BUILDS := 1280:128 320:64 640:64 1920:128
 
 # slang waivers: default branches stay in full case statements so that an
 # unreachable encoding still decodes to a known value, and explicit width
@@ -36,16 +44,25 @@ lint:
 	  slang -Wextra -Werror $(SLANG_WAIVERS) --top sgof_top -f rtl/sgof.f -G MAX_WIDTH=$$width \
 	    -G NUM_STAGES=$$stages -G PYR_LEVELS=$$levels -q; \
 	done
+	@set -e; for build in $(SGM_BUILDS); do \
+	  IFS=: read width disp <<< "$$build"; \
+	  echo "lint: verilator sgof_sgm_top MAX_WIDTH=$$width MAX_DISP=$$disp"; \
+	  verilator --lint-only -Wall rtl/lint/waivers.vlt -f rtl/sgm.f --top-module sgof_sgm_top \
+	    -GMAX_WIDTH=$$width -GMAX_DISP=$$disp; \
+	  echo "lint: slang sgof_sgm_top MAX_WIDTH=$$width MAX_DISP=$$disp"; \
+	  slang -Wextra -Werror $(SLANG_WAIVERS) --top sgof_sgm_top -f rtl/sgm.f -G MAX_WIDTH=$$width \
+	    -G MAX_DISP=$$disp -q; \
+	done
 	@echo "lint: passed"
 
 # -----------------------------------------------------------------------------
 # Simulation
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) dv/run_tests.py -j $(JOBS) --opt=-O0 --coverage $(MODEL_LIST) $(UNIT_LISTS) $(TOP_LIST)
+	$(PYTHON) dv/run_tests.py -j $(JOBS) --opt=-O0 --coverage $(MODEL_LIST) $(UNIT_LISTS) $(TOP_LIST) $(SGM_LISTS)
 
 perf:
-	$(PYTHON) dv/run_tests.py -j 2 --opt=-O0 --label perf $(PERF_LIST)
+	$(PYTHON) dv/run_tests.py -j 2 --opt=-O0 --label perf $(PERF_LIST) $(SGM_PERF_LIST)
 
 # -----------------------------------------------------------------------------
 # Elaboration checks
@@ -58,6 +75,14 @@ elab:
 	    SGOF_DUMP=build/elab_$${width}_$${stages}_$${levels}.il \
 	    TMPDIR=/tmp yosys -q -c syn/elab.tcl > build/elab_$${width}_$${stages}_$${levels}.log 2>&1 \
 	    || { tail -40 build/elab_$${width}_$${stages}_$${levels}.log; exit 1; }; \
+	done
+	@set -e; for build in $(SGM_BUILDS); do \
+	  IFS=: read width disp <<< "$$build"; \
+	  echo "elab: sgof_sgm_top MAX_WIDTH=$$width MAX_DISP=$$disp"; \
+	  SGOF_TOP=sgof_sgm_top SGOF_LIST=rtl/sgm.f SGOF_PARAMS="-G MAX_WIDTH=$$width -G MAX_DISP=$$disp" \
+	    SGOF_DUMP=build/elab_sgm_$${width}_$${disp}.il \
+	    TMPDIR=/tmp yosys -q -c syn/elab.tcl > build/elab_sgm_$${width}_$${disp}.log 2>&1 \
+	    || { tail -40 build/elab_sgm_$${width}_$${disp}.log; exit 1; }; \
 	done
 	@echo "elab: passed"
 
@@ -90,6 +115,9 @@ synth:
 	$(flow_home_check)TMPDIR=/tmp $(MAKE) -C build/flow_full -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk SGOF_ROOT=$(CURDIR) \
 	  FLOW_VARIANT=full synth
 	$(PYTHON) syn/report.py synth build/flow_full full --paths build/flow_full/paths.txt
+	TMPDIR=/tmp $(MAKE) -C build/flow_sgm -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/sgm_config.mk SGOF_ROOT=$(CURDIR) \
+	  FLOW_VARIANT=full synth
+	$(PYTHON) syn/report.py synth build/flow_sgm full --paths build/flow_sgm/paths.txt
 
 # The reduced build is far past what routes here in one piece, so every unit is
 # laid out alone behind its flat-port wrapper, one at a time. The iteration unit
@@ -143,10 +171,10 @@ gate:
 	  SGOF_ROOT=$(CURDIR) SGOF_MAX_WIDTH=320 SGOF_NUM_STAGES=2 SGOF_PYR_LEVELS=1 FLOW_VARIANT=gate synth
 	dv/gate/run_gate.sh build/flow_gate/results/asap7/sgof_w320_s2_l1/gate/1_2_yosys.v build/gate
 
-build/flow_full build/flow_small build/flow_gate:
+build/flow_full build/flow_small build/flow_gate build/flow_sgm:
 	mkdir -p $@
 
-synth: | build/flow_full
+synth: | build/flow_full build/flow_sgm
 pnr: | build/flow_small
 gate: | build/flow_gate
 

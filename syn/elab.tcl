@@ -4,8 +4,10 @@
 
 set params [split $::env(SGOF_PARAMS)]
 set dump $::env(SGOF_DUMP)
-yosys read_slang -D SYNTHESIS --ignore-assertions --top sgof_top {*}$params {*}[exec syn/files.sh]
-yosys hierarchy -check -top sgof_top
+set top [expr {[info exists ::env(SGOF_TOP)] ? $::env(SGOF_TOP) : "sgof_top"}]
+set list [expr {[info exists ::env(SGOF_LIST)] ? $::env(SGOF_LIST) : "rtl/sgof.f"}]
+yosys read_slang -D SYNTHESIS --ignore-assertions --top $top {*}$params {*}[exec syn/files.sh $list]
+yosys hierarchy -check -top $top
 yosys proc
 
 # Latches

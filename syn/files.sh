@@ -2,7 +2,8 @@
 # =============================================================================
 # files.sh : synthesis source list, checkers left out
 # =============================================================================
-# Expands the -f lines of rtl/sgof.f and drops the bound checker modules.
+# Expands the -f lines of a file list (rtl/sgof.f unless one is named) and
+# drops the bound checker modules.
 cd "$(dirname "$0")/.."
 expand() {
   while read -r line; do
@@ -14,4 +15,4 @@ expand() {
     esac
   done
 }
-expand < rtl/sgof.f
+expand < "${1:-rtl/sgof.f}"
