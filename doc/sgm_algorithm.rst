@@ -60,10 +60,10 @@ Where q is outside the frame, ``L_r(p, d) = C(p, d)``. Otherwise, with
 
 where a term that does not exist is left out of the minimum. The penalties
 satisfy ``1 <= P1 <= P2 <= 127``. Every L lies in 0 to ``48 + P2``, at most
-175, so it is exact in 8 bits. The sums ``L + P1`` and ``M + P2`` reach 302,
-and the engine saturates them at 255 as written. The saturation changes no
-result, because the minimum never exceeds t0, which is at most 175, so a
-model that forms the operands in 9 bits gives the same L.
+175, so it is exact in 8 bits. The sums ``L + P1`` and ``M + P2`` reach 302.
+The engine forms them without saturation, in 9 bits or wider, and the model
+saturates them at 255 as written. Both give the same L, because the minimum
+never exceeds t0, which is at most 175.
 
 The sum of the four paths, ``S(p, d) = L_left + L_top-left + L_top +
 L_top-right``, lies in 0 to 700 and is held in 10 bits.
