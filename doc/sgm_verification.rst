@@ -531,3 +531,335 @@ error of 0.14 px. The
 same scene with the seed names texture-e, texture-f and texture-g gives 0.395,
 0.448 and 0.395 px. At 1280x800 the box edges hold a smaller share of the
 frame and the target is met. The scene and the target are kept as they are.
+
+4 Top-level testbench
+=====================
+
+4.1 Structure
+-------------
+
+``sgof_sgm_tb`` in ``dv/sgm/tb`` drives ``sgof_sgm_top`` through the APB4
+manager and the AXI4 memory model of the optical-flow testbench, used as they
+are. It is written from the Sungrebe-OF Stereo Engine Interface Datasheet and
+the top's ports only. Each Verilator build has one pair of MAX_WIDTH and
+MAX_DISP, and the test is chosen with ``+test=``. A test loads every job of
+its case into the memory model before reset, and the runner starts every
+simulation from a random initial state. The testbench prints ``TB PASS`` only after every check
+of the test has passed, and any failed check ends the run with ``$fatal``.
+
+The testbench runs only descriptors that the build accepts. A case that breaks
+a rule of the Stereo Engine Interface Datasheet, section 3, for the build
+ends the run before reset, because such a job would end INVALID instead of
+being compared.
+
+4.2 Checks
+----------
+
+The checks made on every job that ends DONE are listed below. The memory model
+makes the bus checks on every burst of every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - Registers after reset
+     - ID, the CONFIG fields, STATUS, STICKY, IRQ_STATUS, IRQ_ENABLE and the
+       completion registers read their reset values, every staging register
+       reads zero, and all ones written to it read back as all ones (MATCH
+       0x137F_7FFF, TAG 0x0000_FFFF). A write with two strobes low keeps
+       those bytes, the unmapped offsets 0x01C, 0x064 and 0x800 raise PSLVERR
+       and read zero, CTRL reads zero, and CPL_POP on an empty FIFO changes
+       nothing
+   * - Staging registers
+     - read back before each push as written
+   * - Completion record
+     - STATUS shows one record and no job, the record has the job's tag,
+       result DONE and CPL_ADDR zero, and the completion registers read zero
+       after the pop
+   * - Cycle count
+     - CPL_CYCLES is at least the step clocks ``2G max(ceil(H/2) W,
+       floor(H/2) W + 8)`` and at most the cycles from the push to the record
+       seen by the testbench
+   * - Interrupt
+     - ``irq_o`` rises one or two cycles after the completion cycle, which is
+       the push cycle plus CPL_CYCLES for a push to an idle engine, and
+       IRQ_STATUS holds exactly the expected causes
+   * - Map
+     - every word equals ``expected.hex``, and the first ten mismatches are
+       printed with x, y, the expected and the seen word before the count
+   * - Row padding
+     - bytes of a map row past 2W are still the poison byte 0xC3
+   * - Traffic
+     - exactly ``H ceil(W/16)`` read beats with ARID 0 and as many with
+       ARID 1, and exactly ``H ceil(2W/16)`` write beats carrying ``2 W H``
+       strobed bytes
+   * - Stray words
+     - every word held by the memory model lies in a buffer of the case
+   * - Idle bus
+     - no burst is outstanding and no VALID is high after the record
+   * - Bus rules
+     - the memory model ends the run on a burst outside the legal rows of its
+       stream (left frame for ARID 0, right frame for ARID 1, map rows for
+       writes), a WSTRB that differs from the row data, a burst across 4 KB,
+       more than eight reads or writes outstanding, RREADY low with reads
+       outstanding, a VALID that drops or a payload that changes before READY,
+       and a VALID or READY high in reset
+
+Before each job the map words are set to the inverse of their expected value,
+so a word that is never written cannot match. The testbench takes the DRAM
+bytes of a job from the beat counters of the memory model, 16 bytes a beat.
+
+4.3 Watchdog
+------------
+
+Unless a test line gives ``+max_cycles``, the run ends after ``100,000 + R
+sum(2 S + (H + 8)(Lr + Lw + 64) + 20,000)`` cycles, where the sum is over
+the jobs of the case, R is the number of job runs of the test, S the step
+clocks of a job, and Lr and Lw the read and write latencies of the memory
+model. Under random ready the sum is scaled by 100 over the lowest ready
+percentage. A job that is open while the bus makes no handshake for 50,000
+cycles ends the run earlier.
+
+4.4 Plusargs
+------------
+
+The plusargs of the testbench are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Plusarg
+     - Effect
+   * - ``+test=NAME``
+     - test of section 5.1
+   * - ``+case_dir=DIR``
+     - case folder, given by the runner
+   * - ``+rd_latency=N``, ``+wr_latency=N``
+     - read and write latency of the memory model (100 and 20 by default)
+   * - ``+ready_pct=P``, ``+seed_name=NAME``
+     - random ready and RVALID, BVALID on every channel, and the seed name of
+       the memory model
+   * - ``+reorder``, ``+interleave``
+     - read data of the two IDs returned out of order and interleaved
+   * - ``+poll``
+     - IRQ_ENABLE stays zero, the record is found by polling CPL_INFO, and
+       ``irq_o`` must stay low
+   * - ``+error_on=left|right|write``, ``+error_nth=N``
+     - DECERR on the nth read burst of a frame or SLVERR on the nth write
+       burst of the map (``bus_error``)
+   * - ``+abort_after=N``
+     - cycles from the push to the abort (``abort``, ``abort_push``)
+   * - ``+figure_cycles=NAME``, ``+target_cycles=N``
+     - print ``figure: NAME <cycles> target N PASS|FAIL`` and fail the run when
+       the target is missed
+   * - ``+figure_bytes=NAME``, ``+target_bytes=X``
+     - the same for DRAM bytes per pixel
+   * - ``+max_cycles=N``
+     - whole-run cycle limit
+
+Every job also prints a line ``perf: <job> width W height H ndisp N cycles C
+step_cycles S bytes_per_pixel B``.
+
+5 Top-level tests
+=================
+
+5.1 Tests
+---------
+
+The tests are listed below. The runner builds 1280:128 (the default) and
+320:64 (MAX_WIDTH:MAX_DISP) for ``dv/sgm/tb/tests.txt``, and the default build
+for ``dv/sgm/tb/tests_perf.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Test
+     - Checks
+   * - ``case_job``
+     - each job of the case pushed to an idle engine and checked as in
+       section 4.2
+   * - ``back_to_back``
+     - two to five jobs queued at once, each record in push order, the
+       ``irq_o`` rises of jobs after the first exactly CPL_CYCLES apart, so
+       every queued job starts in the cycle after the record before it
+   * - ``invalid``
+     - thirteen descriptors that each break one rule end INVALID with no bus
+       handshake and CPL_CYCLES 7, then an invalid job queued between two
+       copies of a valid job leaves the second to run DONE
+   * - ``bus_error``
+     - the job ends BUS_ERROR with the failing burst's address, no burst
+       starts six or more cycles after the failing response, and the same job
+       then runs DONE
+   * - ``abort``
+     - an abort of the active job ends it ABORTED with CPL_ADDR zero, no burst
+       starts six or more cycles after the abort write, and the same job then
+       runs DONE
+   * - ``abort_push``
+     - PUSH and ABORT in one write end the active job ABORTED, drop the queued
+       job and run the pushed one DONE
+   * - ``queue_full``
+     - a sixth push is refused with PSLVERR and STICKY bit 0, a job pushed
+       while five records wait does not start until a pop, and all six jobs
+       end DONE in order
+
+The test lines are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 40 25
+
+   * - Feature
+     - Case or stimulus
+     - Tests
+   * - Fixed scenes at 320x200
+     - plane, slant, box and low_texture, NDISP 64, build 320:64
+     - ``sgm_*_320x200``
+   * - Small frames of each scene
+     - NDISP 32 to 96 on the default build, 32 and 48 on 320:64
+     - ``sgm_plane_96x24``, ``sgm_slant_112x20``, ``sgm_box_128x24``,
+       ``sgm_low_texture_160x16``, ``sgm_box_320_ndisp_32``,
+       ``sgm_slant_320_ndisp_48``
+   * - Every NDISP
+     - noise, 32 to 128 in steps of 16, width NDISP + 24, height 9
+     - ``sgm_ndisp_*``
+   * - Path terms past 255
+     - max_cost with P1 = P2 = 127
+     - ``sgm_max_cost_p127``
+   * - Frame sizes
+     - odd height 17, height 8, width equal to NDISP at 32 and 128, width
+       1001, width 1280 on the default build
+     - ``sgm_odd_height_17``, ``sgm_min_height_8``, ``sgm_width_ndisp_*``,
+       ``sgm_width_1001``, ``sgm_width_1280``
+   * - Left-right check and penalties
+     - LR_EN off, LR_MAX 0 and 3, P1 = P2 = 40
+     - ``sgm_lr_*``, ``sgm_p1_eq_p2``
+   * - Flat frame, padded strides
+     - flat, a stride pad of 48 bytes
+     - ``sgm_flat``, ``sgm_stride_pad``
+   * - Memory timing
+     - ready 60 % with reordered and interleaved read data, ready 35 % in
+       order, latencies 1 and 100
+     - ``sgm_random_ready*``, ``sgm_latency_*``
+   * - Polling
+     - IRQ_ENABLE zero
+     - ``sgm_poll``
+   * - Job sequences
+     - five queued jobs with different NDISP, size, P1, P2 and LR settings,
+       two queued jobs of one size, three jobs one at a time
+     - ``sgm_back_to_back``, ``sgm_back_to_back_same_size``, ``sgm_sequence``
+   * - Failures and the queue
+     - as in the table above
+     - ``sgm_invalid``, ``sgm_bus_error_*``, ``sgm_abort``,
+       ``sgm_abort_push``, ``sgm_queue_full``
+
+5.2 Target figures
+------------------
+
+``dv/sgm/tb/tests_perf.txt`` (``make perf``) runs the four fixed scenes at
+1280x800 with NDISP 64 and 128 and a read latency of 100 cycles on the default
+build. Each job is compared word for word, and the run fails when a figure
+misses its target. The targets are at most 8.5 M cycles per frame pair at
+NDISP 128, 4.3 M at NDISP 64, and at most 4.2 DRAM bytes per pixel.
+
+The figures of the perf list are listed below. They were measured with the
+lines of ``make perf`` for the stereo engine, run through the test runner at
+``--opt=-O0``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 20 15 20 15
+
+   * - Scene
+     - NDISP
+     - Cycles per frame pair
+     - Target
+     - DRAM bytes per pixel
+     - Target
+   * - plane
+     - 64
+     - 4,102,738
+     - 4,300,000
+     - 4.000
+     - 4.200
+   * - plane
+     - 128
+     - 8,198,866
+     - 8,500,000
+     - 4.000
+     - 4.200
+   * - slant
+     - 64
+     - 4,102,738
+     - 4,300,000
+     - 4.000
+     - 4.200
+   * - slant
+     - 128
+     - 8,198,866
+     - 8,500,000
+     - 4.000
+     - 4.200
+   * - box
+     - 64
+     - 4,102,738
+     - 4,300,000
+     - 4.000
+     - 4.200
+   * - box
+     - 128
+     - 8,198,866
+     - 8,500,000
+     - 4.000
+     - 4.200
+   * - low_texture
+     - 64
+     - 4,102,738
+     - 4,300,000
+     - 4.000
+     - 4.200
+   * - low_texture
+     - 128
+     - 8,198,866
+     - 8,500,000
+     - 4.000
+     - 4.200
+
+Every job of the list matched the model word for word. The steps alone take
+4,096,064 clocks at NDISP 64 and 8,192,128 at NDISP 128, so the first rows and
+the pipeline add 6,674 and 6,738 cycles. Each frame byte is read once and each
+map word written once, which gives exactly 4 bytes per pixel at a width of
+1280.
+
+
+5.3 Known issues
+----------------
+
+No top-level test of the stereo engine fails on the current RTL. The
+quality test ``sgm_quality_320`` misses its mean-error figure on the box
+scene at 320x200 (section 3) and is listed as a known issue.
+
+5.4 Limits of the top-level tests
+---------------------------------
+
+The limits below were found by reasoning over the testbench and were not
+closed.
+
+* WINDOW_ERROR is not reached, because a valid descriptor gives every stream
+  a window that holds all of its rows.
+* ``back_to_back`` declares the buffers of every job of the case legal at
+  once, so a job that reads another job's frames is caught only by the read
+  beat total of the sequence.
+* The cycle count is bounded from below by the step clocks and checked
+  exactly only as the spacing of ``irq_o`` rises in ``back_to_back``. The
+  time to read the first rows and the pipeline depth are not bounded except
+  by the targets of section 5.2.
+* ``abort_push`` does not check the quiet window after the abort, because the
+  pushed job starts within it.
+* The requests that meet in one cycle (a push in the cycle a job starts, an
+  abort in the completion cycle, a W1C in the cycle a cause is set, an abort
+  together with an error) and a reset during a job are not tested at the top
+  level.
