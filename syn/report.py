@@ -174,7 +174,8 @@ def netlist_sta(results, reports, flow, macros, paths_file):
            "SGOF_SDC": str(results / "1_2_yosys.sdc"),
            "SGOF_PLATFORM": str(flow / "platforms/asap7"),
            "SGOF_MACROS": " ".join(sorted(macros)),
-           "SGOF_MARGIN": f"{MARGIN_PS:.1f}"}
+           "SGOF_MARGIN": f"{MARGIN_PS:.1f}",
+           "SGOF_TOP": "sgof_sgm_top" if results.parent.name.startswith("sgof_sgm_") else TOP}
     for key in ("SGOF_NETLIST", "SGOF_SDC"):
         if not pathlib.Path(env[key]).exists():
             raise ReportError(f"missing {env[key]}")
@@ -502,7 +503,7 @@ def main():
     work = pathlib.Path(args.work).resolve()
 
     if args.kind == "synth":
-        found = sorted((work / "results/asap7").glob(f"sgof_w*/{args.variant}"))
+        found = sorted((work / "results/asap7").glob(f"sgof_*w*/{args.variant}"))
         if len(found) != 1:
             raise ReportError(f"expected one synthesis result under {work}, found {len(found)}")
         results = found[0]

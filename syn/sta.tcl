@@ -12,7 +12,7 @@ foreach macro [split $::env(SGOF_MACROS)] {
   read_liberty $platform/lib/NLDM/$macro.lib
 }
 read_verilog $::env(SGOF_NETLIST)
-link_design sgof_top
+link_design [expr {[info exists ::env(SGOF_TOP)] ? $::env(SGOF_TOP) : "sgof_top"}]
 read_sdc $::env(SGOF_SDC)
 
 puts [format "worst slack max %.1f" [sta::worst_slack -max]]

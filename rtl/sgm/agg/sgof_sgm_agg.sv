@@ -70,6 +70,14 @@ module sgof_sgm_agg
   assign pixel[StageIn] = slot_q[StageIn].row_b ? b_pixel_q : a_pixel_q;
   assign pixel[Stages:StageRam] = pixel_q;
 
+  // RAM reads are requested by the slot at the input. No slot of its row
+  // passes StageIn in this clock, so its counter already holds its number.
+  logic              read_valid;
+  logic [PixelW-1:0] read_pixel;
+
+  assign read_valid = in.valid && !ctl.flush;
+  assign read_pixel = clear ? '0 : (in.word.slot.row_b ? b_pixel_q : a_pixel_q);
+
   // ---------------------------------------------------------------------------
   // Costs and penalties
   // ---------------------------------------------------------------------------
@@ -159,6 +167,9 @@ module sgof_sgm_agg
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
+      .read_valid_i (read_valid),
+      .read_slot_i  (in.word.slot),
+      .read_pixel_i (read_pixel),
       .valid_i      (valid_q),
       .slot_i       (slot_q),
       .pixel_i      (pixel),
@@ -177,6 +188,9 @@ module sgof_sgm_agg
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
+      .read_valid_i (read_valid),
+      .read_slot_i  (in.word.slot),
+      .read_pixel_i (read_pixel),
       .valid_i      (valid_q),
       .slot_i       (slot_q),
       .pixel_i      (pixel),
@@ -195,6 +209,9 @@ module sgof_sgm_agg
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .clear_i      (clear),
+      .read_valid_i (read_valid),
+      .read_slot_i  (in.word.slot),
+      .read_pixel_i (read_pixel),
       .valid_i      (valid_q),
       .slot_i       (slot_q),
       .pixel_i      (pixel),

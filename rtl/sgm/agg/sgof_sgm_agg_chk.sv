@@ -77,14 +77,14 @@ module sgof_sgm_agg_chk
   else $error("output tag differs from the input tag");
 
   // ---------------------------------------------------------------------------
-  // RAM reads only for valid slots
+  // RAM reads only for valid slots, requested a clock before StageIn
   // ---------------------------------------------------------------------------
   a_line_read_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_read != '0 |-> read_valid && !read_row_b)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_read != '0 |=> read_valid && !read_row_b)
   else $error("path RAM read without a valid A slot");
 
   a_skew_read_valid :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) skew_read != '0 |-> read_valid && read_row_b)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skew_read != '0 |=> read_valid && read_row_b)
   else $error("skew buffer read without a valid B slot");
 
 endmodule

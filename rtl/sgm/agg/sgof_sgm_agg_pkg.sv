@@ -9,7 +9,7 @@ package sgof_sgm_agg_pkg;
   // ---------------------------------------------------------------------------
   // Pipeline stages, counted from the input register
   // ---------------------------------------------------------------------------
-  localparam int unsigned StageIn = 1;  // RAM reads issued
+  localparam int unsigned StageIn = 1;  // RAM read, requested at the input
   localparam int unsigned StageRam = 2;  // RAM read data
   localparam int unsigned StageWindow = 3;  // terms of q lined up
   localparam int unsigned StageTerm = 4;  // three-way minimum
@@ -27,6 +27,12 @@ package sgof_sgm_agg_pkg;
   localparam logic [TermW-1:0] TermMax = '1;
 
   typedef logic [Lanes-1:0][TermW-1:0] term_vec_t;
+
+  // Path RAM tiling. Every part of up to 2,048 words has its own access
+  // registers. A slice of a quarter word (34 bits) is tiled from 256x34
+  // macros, where the whole 136-bit word takes seventeen 512x8 macros a bank.
+  localparam int unsigned PartWords = 2048;
+  localparam int unsigned SliceW = 34;
 
   // Path RAM and skew buffer word, the minimum is written with group 0 only
   typedef struct packed {

@@ -8,22 +8,24 @@ module sgof_sgm_agg_port_chk #(
     parameter int unsigned AddrW      = 8,
     parameter int unsigned EntryW     = 144,
     parameter int unsigned PtrW       = 4,
-    parameter int unsigned CountW     = 4
+    parameter int unsigned CountW     = 4,
+    parameter int unsigned Parts      = 1,
+    parameter int unsigned LocalW     = 8
 ) (
-    input logic              clk_i,
-    input logic              rst_ni,
-    input logic              clear_i,
-    input logic              read_i,
-    input logic [ AddrW-1:0] read_addr_i,
-    input logic              push_i,
-    input logic [ AddrW-1:0] push_addr_i,
-    input logic              stage_ready,
-    input logic [CountW-1:0] stage_count,
-    input logic [  PtrW-1:0] stage_head,
-    input logic [EntryW-1:0] stage_mem  [StageDepth],
-    input logic              ram_en,
-    input logic              ram_we,
-    input logic [ AddrW-1:0] ram_addr
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          clear_i,
+    input logic                          read_i,
+    input logic [ AddrW-1:0]             read_addr_i,
+    input logic                          push_i,
+    input logic [ AddrW-1:0]             push_addr_i,
+    input logic                          stage_ready,
+    input logic [CountW-1:0]             stage_count,
+    input logic [  PtrW-1:0]             stage_head,
+    input logic [EntryW-1:0]             stage_mem  [StageDepth],
+    input logic [ Parts-1:0]             part_en,
+    input logic [ Parts-1:0]             part_we,
+    input logic [ Parts-1:0][LocalW-1:0] part_addr
 );
 
   // A staged word whose address is read now
@@ -40,13 +42,26 @@ module sgof_sgm_agg_port_chk #(
     end
   end
 
-  // Single port
+  // Single port, with the access registered a clock after the request
+  int unsigned             read_part_q;
+  logic        [AddrW-1:0] read_addr_q;
+
+  always_ff @(posedge clk_i) begin
+    read_part_q <= 32'(read_addr_i) >> LocalW;
+    read_addr_q <= read_addr_i;
+  end
+
+  a_one_part :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(part_en))
+  else $error("two RAM parts enabled in one clock");
+
   a_read_write_one_clock :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> !ram_we)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |=> part_we == '0)
   else $error("RAM written in a clock with a read");
 
   a_read_reaches_ram :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> ram_en && ram_addr == read_addr_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      read_i |=> part_en == Parts'(1) << read_part_q && part_addr[read_part_q] == LocalW'(read_addr_q))
   else $error("read request does not reach the RAM");
 
   // Addresses
@@ -69,7 +84,9 @@ module sgof_sgm_agg_port_chk #(
 
   // Enables only for a read or a staged word
   a_enable_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_en |-> read_i || stage_count != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_en != '0 |-> $past(
+      read_i || stage_count != '0
+  ))
   else $error("RAM enabled with no read and no staged word");
 
 endmodule
@@ -80,7 +97,9 @@ bind sgof_sgm_agg_port sgof_sgm_agg_port_chk #(
     .AddrW     (AddrW),
     .EntryW    ($bits(staged_t)),
     .PtrW      ((StageDepth > 1) ? $clog2(StageDepth) : 1),
-    .CountW    ($clog2(StageDepth + 1))
+    .CountW    ($clog2(StageDepth + 1)),
+    .Parts     (Parts),
+    .LocalW    (LocalW)
 ) u_sgof_sgm_agg_port_chk (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
@@ -93,7 +112,7 @@ bind sgof_sgm_agg_port sgof_sgm_agg_port_chk #(
     .stage_count(u_stage.count_o),
     .stage_head (u_stage.rd_ptr),
     .stage_mem  (u_stage.mem),
-    .ram_en     (u_ram.en_i),
-    .ram_we     (u_ram.we_i),
-    .ram_addr   (u_ram.addr_i)
+    .part_en    (part_en_q),
+    .part_we    (part_we_q),
+    .part_addr  (part_addr_q)
 );

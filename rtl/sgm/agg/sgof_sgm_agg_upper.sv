@@ -19,6 +19,13 @@ module sgof_sgm_agg_upper
     input logic rst_ni,
     input logic clear_i,
 
+    // Slot at the input of the aggregator, a clock before StageIn
+    input logic                   read_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sgm_slot_t              read_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic      [PixelW-1:0] read_pixel_i,
+
     input logic      [Stages:1]             valid_i,
     input sgm_slot_t [Stages:1]             slot_i,
     input logic      [Stages:1][PixelW-1:0] pixel_i,  // pixel number in the skew buffer
@@ -61,13 +68,11 @@ module sgof_sgm_agg_upper
 
   // Each stage looks at a few fields of the tag
   /* verilator lint_off UNUSEDSIGNAL */
-  sgm_slot_t slot_in;
   sgm_slot_t slot_term;
   sgm_slot_t slot_word;
   sgm_slot_t slot_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign slot_in   = slot_i[StageIn];
   assign slot_term = slot_i[StageTerm];
   assign slot_word = slot_i[StageWord];
   assign slot_out  = slot_i[Stages];
@@ -75,17 +80,18 @@ module sgof_sgm_agg_upper
   // ---------------------------------------------------------------------------
   // Reads of q
   // ---------------------------------------------------------------------------
+  // Requested a clock early, so that the ports can register the RAM access
   logic                 q_inside;
   logic                 line_read;
   logic [LineAddrW-1:0] line_read_addr;
   logic                 skew_read;
   logic [SkewAddrW-1:0] skew_read_addr;
 
-  assign q_inside = q_in_frame(slot_in.x, slot_in.last_col);
-  assign line_read = valid_i[StageIn] && !slot_in.row_b && !slot_in.top_row && q_inside;
-  assign skew_read = valid_i[StageIn] && slot_in.row_b && q_inside;
-  assign line_read_addr = line_addr(slot_in.x + OffsetX, slot_in.group);
-  assign skew_read_addr = skew_addr(pixel_i[StageIn] + OffsetPixel, slot_in.group);
+  assign q_inside = q_in_frame(read_slot_i.x, read_slot_i.last_col);
+  assign line_read = read_valid_i && !read_slot_i.row_b && !read_slot_i.top_row && q_inside;
+  assign skew_read = read_valid_i && read_slot_i.row_b && q_inside;
+  assign line_read_addr = line_addr(read_slot_i.x + OffsetX, read_slot_i.group);
+  assign skew_read_addr = skew_addr(read_pixel_i + OffsetPixel, read_slot_i.group);
 
   // ---------------------------------------------------------------------------
   // Window of q

@@ -52,13 +52,15 @@ module sgof_sgm_cost
   // ---------------------------------------------------------------------------
   // Entry d of a row's window holds right(x - d) of that row's current pixel.
   // The window shifts on group 0 and its valid bits restart at x = 0, so an
-  // entry left from the row before is never used.
-  census_t                  window      [2] [MAX_DISP];
-  logic      [MAX_DISP-1:0] window_valid[2];
-  sgm_slot_t                slot_1;
-  census_t                  left_1;
+  // entry left from the row before is never used. The windows are packed
+  // because synthesis takes an unpacked array for a memory, and the flow stops
+  // on an inferred memory of more than 4,096 bits.
+  logic      [         1:0][MAX_DISP-1:0][CensusW-1:0] window;
+  logic      [MAX_DISP-1:0]                            window_valid[2];
+  sgm_slot_t                                           slot_1;
+  census_t                                             left_1;
 
-  logic      [         1:0] shift;
+  logic      [         1:0]                            shift;
 
   assign shift[0] = in.valid && in.word.slot.first && !in.word.slot.row_b;
   assign shift[1] = in.valid && in.word.slot.first && in.word.slot.row_b;
