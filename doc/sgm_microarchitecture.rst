@@ -138,3 +138,118 @@ check, and writes the words that are still held at the end of a row at one
 word per clock while the next row of the same kind begins. Each row's words
 leave in raster order, even rows on the even channel and odd rows on the odd
 channel.
+
+5 Units
+=======
+
+5.1 Census unit
+---------------
+
+Each frame has a ring of ten row slots, one single-port RAM per slot with 16
+pixels per 128-bit word (80 words at MAX_WIDTH 1280), so the two frames use
+20 RAMs and 204,800 bits. Pair p reads rows 2p-3 to 2p+4, clamped at the
+frame edges, while rows 2p+5 and 2p+6 are written. A RAM is read only at the
+start of a pair and at the end of each 16-column block, and the writer writes
+one word per 16 bytes, so the enables are low while the unit waits. The 8x7
+window of both frames forms the census of row A and row B at the same column.
+Row B's descriptors then wait K = 8 steps in a line of flops, which carries
+them across the start of the next pair. A column FIFO of four entries lies
+between the column pipeline and the head. The head admits a step under the
+rule of section 2.3 and emits its first slot two clocks later.
+
+5.2 Cost unit
+-------------
+
+The right descriptors of the last MAX_DISP pixels of each row are kept in a
+shift register of flops per row (12,288 bits at MAX_DISP 128). The popcount
+of 48 bits is split into 6-bit chunks, two sums of four chunks and a final
+add, each in its own stage, and the unit has a fixed latency of 5 clocks.
+
+5.3 Aggregator
+--------------
+
+The aggregator has a fixed latency of 8 clocks. The left path of each row
+keeps the previous pixel's 16 terms of every group and its minimum in flops.
+To close the recurrence in G + 1 clocks at NDISP 32, the rule of the
+algorithm document is formed as ``L = min(V - M, C + P2)`` with
+``V = min(C + L(d), C + P1 + L(d-1), C + P1 + L(d+1))``, so the pixel
+minimum comes from a minimum tree over V and does not wait for L.
+
+The three path RAMs hold MAX_WIDTH x MAX_DISP/16 words of 136 bits each (the
+16 terms of a group, and the pixel minimum beside the word of group 0). Each
+is built of parts of up to 2,048 words, and each part of four 34-bit slices,
+so that every part has its own registered enable, address and data and
+drives few macro pins. Reads are requested one clock early, from the slot at
+the aggregator input, so that the read data still arrives at its fixed stage.
+The three skew buffers hold 16 pixels of 8 groups each and are addressed by
+the pixel number since the start of the job, modulo 16, so that a new A row
+never reaches an entry that the old B row still reads. Each of the six
+single-port RAMs has a staging FIFO of 2G-1 = 15 words. At most 7 words were
+seen in one at NDISP 128 in the unit's tests.
+
+5.4 Select unit
+---------------
+
+The select unit forms the left minimum in two stages of a 16-lane tree,
+merges it across groups while keeping the sums at d*-1, d* and d*+1 (the
+sum at d*+1 comes from lane 0 of the next group when d* is in lane 15), and
+divides in seven stages: the two rises, then den and ``|num|``, then five
+shift-subtract steps for q. The right minima of each row kind are kept in one
+RAM word per group, updated as the groups pass. The word of left pixel x
+leaves 9 clocks after the last slot of pixel x+NDISP-1 of the same row. At a
+row end the words of pixels W-NDISP to W-1 leave on consecutive clocks from 9
+clocks after the last slot of pixel W-1, while the next row of the same kind
+begins. The unit holds 11,264 bits at MAX_DISP 128.
+
+5.5 DMA unit
+------------
+
+The DMA unit composes the flow engine's command registers, 2-D read and
+write channels, arbiters and error slots. The two read channels share eight
+outstanding read bursts and the two write channels eight write bursts. Each
+read channel buffers 128 beats, and each write channel 256 elements and 32
+beats. An error response is reported to the sequencer two cycles after it
+arrives.
+
+5.6 Register unit and sequencer
+-------------------------------
+
+The sequencer checks the descriptor in a five-stage pipeline, which forms the
+buffer ends from 16x12-bit slice products. The cycle timing of a job, with S
+the start cycle, is listed below.
+
+=============================  ==============================================
+Event                          Cycle
+=============================  ==============================================
+INVALID record                 S+6
+DMA commands                   from S+6
+Datapath start                 the cycle after the last command is taken,
+                               S+7 at the earliest
+DONE record                    3 cycles after the last command's done
+Error or abort in cycle E      stop from E+1, flush after idle is seen,
+                               record at E+5 at the earliest
+=============================  ==============================================
+
+6 Synthesis
+===========
+
+The default build and the 320/64 build were synthesized by the stereo step
+of ``make synth`` and timed at the slow corner from the synthesized netlist,
+without placement or wires. The figures are listed below.
+
+============  =======  ======  ==============  ===================  ========
+Build         Cells    Macros  Macro outline   Worst slack / TNS    Under
+                                               (slow corner)        208 ps
+============  =======  ======  ==============  ===================  ========
+1280 / 128    364,940  732     199,130 um2     +664.5 ps / 0        0
+320 / 64      255,714  170     32,105 um2      +655.3 ps / 0        0
+============  =======  ======  ==============  ===================  ========
+
+Of the default build's cells, the aggregator holds 153,579 and 528 macros,
+the cost unit 77,770, the census unit 39,245 and 180 macros, the DMA unit
+41,113 and 16 macros, the select unit 31,089 and 8 macros, the sequencer
+11,534 and the register unit 9,850. Before the path RAMs were built of
+registered parts, their address and data fanned out to 340 macro pins per
+RAM, and the default build missed the clock by 9,322 ps. The 640/64 and
+1920/128 builds were not synthesized, and no stereo build has been placed or
+routed.
