@@ -544,13 +544,23 @@ are. It is written from the Sungrebe-OF Stereo Engine Interface Datasheet and
 the top's ports only. Each Verilator build has one pair of MAX_WIDTH and
 MAX_DISP, and the test is chosen with ``+test=``. A test loads every job of
 its case into the memory model before reset, and the runner starts every
-simulation from a random initial state. The testbench prints ``TB PASS`` only after every check
-of the test has passed, and any failed check ends the run with ``$fatal``.
+simulation from a random initial state. The testbench prints ``TB PASS`` only
+after every check of the test has passed, and any failed check ends the run
+with ``$fatal``.
 
 The testbench runs only descriptors that the build accepts. A case that breaks
 a rule of the Stereo Engine Interface Datasheet, section 3, for the build
 ends the run before reset, because such a job would end INVALID instead of
-being compared.
+being compared. The tests of failures build their broken descriptors from a
+valid job of the case.
+
+A bus log beside the memory model records the cycle of every burst start (the
+first cycle of an ARVALID or AWVALID), of every burst end (the last R beat, or
+the B handshake) and of the first error response. It follows R by ID and B in
+order, and gives each burst to the job whose buffer holds its address, which
+works because no two buffers of a case overlap. Cycles are numbered as the
+memory model counts them, and a CTRL write is placed in the cycle in which
+PREADY is high.
 
 4.2 Checks
 ----------
@@ -594,7 +604,8 @@ makes the bus checks on every burst of every test.
    * - Traffic
      - exactly ``H ceil(W/16)`` read beats with ARID 0 and as many with
        ARID 1, and exactly ``H ceil(2W/16)`` write beats carrying ``2 W H``
-       strobed bytes
+       strobed bytes. Where jobs overlap in time, the bus log counts the
+       beats of each job by address, and the write beats are taken from AWLEN
    * - Stray words
      - every word held by the memory model lies in a buffer of the case
    * - Idle bus
@@ -611,7 +622,49 @@ Before each job the map words are set to the inverse of their expected value,
 so a word that is never written cannot match. The testbench takes the DRAM
 bytes of a job from the beat counters of the memory model, 16 bytes a beat.
 
-4.3 Watchdog
+4.3 Failure, abort and reset checks
+-----------------------------------
+
+The checks made on jobs that fail, on aborts and on resets are listed below.
+The completion cycle is known exactly for a job pushed to an idle engine, as
+the push cycle plus CPL_CYCLES, and every test places its failing or aborted
+job so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Check
+     - Rule
+   * - Quiet window
+     - no burst starts from the sixth cycle after the failing response or the
+       abort write up to the completion cycle. Where no job follows, the
+       memory model holds the window open until the next job is pushed
+   * - Drain
+     - every burst of the failed job that started has ended by its completion
+       cycle, and at least one other burst was outstanding at the failing
+       response, so that the drain is exercised
+   * - Failure record
+     - BUS_ERROR with the address of the failing burst as the memory model
+       gave it, ABORTED with CPL_ADDR zero, and no further record
+   * - Queue after a failure
+     - each later job starts no burst before the failed job's completion
+       cycle and runs DONE with its own record, traffic and map
+   * - Queue after an abort
+     - STATUS shows no queued job right after the abort write, and no bus
+       handshake follows in the 500 cycles after the record
+   * - Reset
+     - in every cycle with ``rst_ni`` low, PREADY, ARVALID, AWVALID, WVALID,
+       BREADY and RREADY are low. The reset comes in the first access cycle of
+       a read, so PSEL and PENABLE are high in a reset cycle, and the read
+       must end without a response. The first read after reset starts in the
+       first cycle after reset and returns the ID, and every register then
+       reads its reset value with ``irq_o`` low
+   * - After a reset
+     - no VALID rises in the 200 cycles after reset, and the next job runs
+       DONE and matches the model
+
+4.4 Watchdog
 ------------
 
 Unless a test line gives ``+max_cycles``, the run ends after ``100,000 + R
@@ -622,7 +675,7 @@ model. Under random ready the sum is scaled by 100 over the lowest ready
 percentage. A job that is open while the bus makes no handshake for 50,000
 cycles ends the run earlier.
 
-4.4 Plusargs
+4.5 Plusargs
 ------------
 
 The plusargs of the testbench are listed below.
@@ -648,10 +701,22 @@ The plusargs of the testbench are listed below.
      - IRQ_ENABLE stays zero, the record is found by polling CPL_INFO, and
        ``irq_o`` must stay low
    * - ``+error_on=left|right|write``, ``+error_nth=N``
-     - DECERR on the nth read burst of a frame or SLVERR on the nth write
-       burst of the map (``bus_error``)
+     - the nth read burst of a frame or the nth write burst of the map fails
+       (``bus_error``, ``error_queued``). ``bus_error`` gives DECERR on reads
+       and SLVERR on writes
+   * - ``+error_resp=slverr|decerr``, ``+abort_in_drain``
+     - the failing response of ``error_queued``, and an abort written six
+       cycles after it
    * - ``+abort_after=N``
      - cycles from the push to the abort (``abort``, ``abort_push``)
+   * - ``+abort_point=NAME``, ``+queued=N``, ``+second_abort``
+     - abort point of ``abort_point`` (section 5.1), jobs queued behind the
+       aborted one, and a second abort right after the first
+   * - ``+reset_when=reads|writes``
+     - traffic at the reset of ``reset_traffic``
+   * - ``+left_edge=N``
+     - the case must hold an invalid word in at least half of the words of
+       columns 0 to N-1, or the run ends before reset
    * - ``+figure_cycles=NAME``, ``+target_cycles=N``
      - print ``figure: NAME <cycles> target N PASS|FAIL`` and fail the run when
        the target is missed
@@ -669,9 +734,9 @@ step_cycles S bytes_per_pixel B``.
 5.1 Tests
 ---------
 
-The tests are listed below. The runner builds 1280:128 (the default) and
-320:64 (MAX_WIDTH:MAX_DISP) for ``dv/sgm/tb/tests.txt``, and the default build
-for ``dv/sgm/tb/tests_perf.txt``.
+The tests are listed below. The runner builds 1280:128 (the default), 320:64,
+640:64 and 1920:128 (MAX_WIDTH:MAX_DISP) for ``dv/sgm/tb/tests.txt``, and the
+default build for ``dv/sgm/tb/tests_perf.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -694,13 +759,54 @@ for ``dv/sgm/tb/tests_perf.txt``.
      - the job ends BUS_ERROR with the failing burst's address, no burst
        starts six or more cycles after the failing response, and the same job
        then runs DONE
+   * - ``error_queued``
+     - four jobs pushed at once, the first fails on its nth burst and the
+       other three wait in the queue. The first ends BUS_ERROR under the
+       checks of section 4.3, and the three run DONE in order, each matched
+       word for word with exact traffic. With ``+abort_in_drain`` the abort
+       leaves BUS_ERROR in the record and only the ERROR cause set, the three
+       never start, and the second job of the case then runs alone
    * - ``abort``
      - an abort of the active job ends it ABORTED with CPL_ADDR zero, no burst
        starts six or more cycles after the abort write, and the same job then
        runs DONE
+   * - ``abort_point``
+     - an abort placed by a bus event: ``first_read`` at the first read of
+       the left frame, ``mid_pair`` at the first write burst of the odd map
+       row of the middle row pair, ``last_row`` at the first write burst of
+       the last map row, and ``reads_done`` at the read of the last right
+       frame row. The job ends ABORTED with the quiet window, the queue is
+       empty and stays idle, a second abort during the drain changes nothing,
+       and the last job of the case then runs DONE
+   * - ``abort_edge``
+     - a reference run gives the completion cycle of a job with a second job
+       queued, and three replays place the abort write one cycle before, in
+       and one cycle after it. Before, the job ends ABORTED and the second is
+       dropped. In the completion cycle, the record keeps DONE with the
+       reference's CPL_CYCLES, the map matches and the second job is dropped
+       without a burst. After, the first ends DONE and the second, which
+       started in that cycle, ends ABORTED
+   * - ``abort_idle``
+     - an abort with nothing queued changes nothing. Two jobs queued behind a
+       full completion FIFO are dropped by an abort with no record, no
+       ABORT cause and no traffic after the pops. PUSH and ABORT in one write
+       to an idle engine leave only the pushed job, which runs DONE after the
+       pops
    * - ``abort_push``
      - PUSH and ABORT in one write end the active job ABORTED, drop the queued
-       job and run the pushed one DONE
+       job and run the pushed one DONE. The quiet window runs up to the
+       aborted job's completion cycle
+   * - ``staging``
+     - every staging register is written with a seeded pattern, in full and
+       with two strobes low, while the first job runs, while the second waits
+       in the queue and while the second runs. The second job's descriptor is
+       written and pushed during the first job. Both end DONE with exact
+       traffic and matching maps
+   * - ``reset_traffic``
+     - before the reset an INVALID record waits, IRQ_STATUS holds ERROR, the
+       queue holds four jobs behind the active one and STICKY is set. The
+       reset lands with two or more reads and no write issued, or with two or
+       more write bursts outstanding, and the checks of section 4.3 follow
    * - ``queue_full``
      - a sixth push is refused with PSLVERR and STICKY bit 0, a job pushed
        while five records wait does not start until a pop, and all six jobs
@@ -731,15 +837,25 @@ The test lines are listed below.
      - ``sgm_max_cost_p127``
    * - Frame sizes
      - odd height 17, height 8, width equal to NDISP at 32 and 128, width
-       1001, width 1280 on the default build
+       1001, width 1280 on the default build, and the smallest frame (32x8 at
+       NDISP 32)
      - ``sgm_odd_height_17``, ``sgm_min_height_8``, ``sgm_width_ndisp_*``,
-       ``sgm_width_1001``, ``sgm_width_1280``
+       ``sgm_width_1001``, ``sgm_width_1280``, ``sgm_min_frame_32x8``
+   * - Frame edges
+     - plane at NDISP 128 whose disparity near 48 exceeds x in the first
+       columns (``+left_edge=48``), and widths 49 and 93, one and thirteen
+       pixels past a 16-pixel group, for the right end of the top-right path
+     - ``sgm_left_edge_ndisp_128``, ``sgm_right_edge_*``
    * - Left-right check and penalties
      - LR_EN off, LR_MAX 0 and 3, P1 = P2 = 40
      - ``sgm_lr_*``, ``sgm_p1_eq_p2``
    * - Flat frame, padded strides
-     - flat, a stride pad of 48 bytes
-     - ``sgm_flat``, ``sgm_stride_pad``
+     - flat at NDISP 32 and at 131x9 with NDISP 128, a stride pad of 48 bytes
+     - ``sgm_flat``, ``sgm_flat_ndisp_128``, ``sgm_stride_pad``
+   * - Builds 640:64 and 1920:128
+     - a full-width job on each, then a full-width job followed by a small
+       one (33x8 on 640:64, 200x9 at NDISP 128 on 1920:128) queued behind it
+     - ``sgm_build_640``, ``sgm_build_1920``, ``sgm_build_*_back_to_back``
    * - Memory timing
      - ready 60 % with reordered and interleaved read data, ready 35 % in
        order, latencies 1 and 100
@@ -749,12 +865,35 @@ The test lines are listed below.
      - ``sgm_poll``
    * - Job sequences
      - five queued jobs with different NDISP, size, P1, P2 and LR settings,
-       two queued jobs of one size, three jobs one at a time
-     - ``sgm_back_to_back``, ``sgm_back_to_back_same_size``, ``sgm_sequence``
+       three queued jobs on 320:64 from a full-width job down to 32x8, two
+       queued jobs of one size, three jobs one at a time
+     - ``sgm_back_to_back``, ``sgm_back_to_back_320``,
+       ``sgm_back_to_back_same_size``, ``sgm_sequence``
    * - Failures and the queue
      - as in the table above
      - ``sgm_invalid``, ``sgm_bus_error_*``, ``sgm_abort``,
        ``sgm_abort_push``, ``sgm_queue_full``
+   * - Bus errors with jobs queued
+     - a 200x16 job at NDISP 64 ahead of 64x9, 100x9 and 48x8 jobs. SLVERR on
+       the 9th left frame burst, DECERR on the 8th right frame burst, SLVERR
+       on the 3rd and DECERR on the 6th map burst (write latency 200, so that
+       other bursts are outstanding), and DECERR on the 9th left frame burst
+       with an abort in the drain
+     - ``sgm_error_*_queued``, ``sgm_error_abort_in_drain``
+   * - Abort points
+     - a 480x10 job at NDISP 32, aborted at each point, with a second abort
+       at ``reads_done`` and ``last_row`` and three jobs queued behind
+       ``mid_pair``, then a 96x9 job at NDISP 48
+     - ``sgm_abort_first_read``, ``sgm_abort_mid_pair``,
+       ``sgm_abort_reads_done``, ``sgm_abort_last_row``,
+       ``sgm_abort_queued``
+   * - Abort at the job end and while idle
+     - 32x8 jobs at NDISP 32
+     - ``sgm_abort_edge``, ``sgm_abort_idle``
+   * - Staging writes and reset
+     - a 200x16 job at NDISP 64, then 96x12 or 80x9, and a write latency of
+       200 for the reset during writes
+     - ``sgm_staging_during_job``, ``sgm_reset_during_*``
 
 5.2 Target figures
 ------------------
@@ -834,13 +973,41 @@ the pipeline add 6,674 and 6,738 cycles. Each frame byte is read once and each
 map word written once, which gives exactly 4 bytes per pixel at a width of
 1280.
 
-
 5.3 Known issues
 ----------------
 
-No top-level test of the stereo engine fails on the current RTL. The
-quality test ``sgm_quality_320`` misses its mean-error figure on the box
-scene at 320x200 (section 3) and is listed as a known issue.
+The five top-level tests listed below fail on the current RTL. Each run stops
+at the census unit's bound assertion ``a_pixel_held`` ("pixel changes inside a
+half") some cycles after the abort write or the failing response, while the
+job drains. They are listed as known issues. The same runs with the
+assertions switched off at run time (``+verilator+noassert``) passed every
+check of the testbench, so the records, the quiet window, the drain and the
+jobs that follow behaved as specified. This shows the assertion firing, not
+whether the assertion or the census unit is at fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Stimulus at the failure
+   * - ``sgm_abort_mid_pair``
+     - abort about 40 cycles before the assertion, in the middle row pair of
+       a 480x10 job at NDISP 32
+   * - ``sgm_abort_queued``
+     - the same with three jobs queued
+   * - ``sgm_abort_last_row``
+     - abort in the last row pair of the same job
+   * - ``sgm_error_write_slverr_queued``
+     - SLVERR on the third map burst of a 200x16 job at NDISP 64, about 100
+       cycles before the assertion
+   * - ``sgm_error_write_decerr_queued``
+     - DECERR on the sixth map burst of the same job
+
+The aborts at the first read and after the last read and the read errors pass
+with the assertion enabled. The quality test ``sgm_quality_320`` misses its
+mean-error figure on the box scene at 320x200 (section 3) and is also listed
+as a known issue.
 
 5.4 Limits of the top-level tests
 ---------------------------------
@@ -854,12 +1021,29 @@ closed.
   once, so a job that reads another job's frames is caught only by the read
   beat total of the sequence.
 * The cycle count is bounded from below by the step clocks and checked
-  exactly only as the spacing of ``irq_o`` rises in ``back_to_back``. The
-  time to read the first rows and the pipeline depth are not bounded except
-  by the targets of section 5.2.
-* ``abort_push`` does not check the quiet window after the abort, because the
-  pushed job starts within it.
-* The requests that meet in one cycle (a push in the cycle a job starts, an
-  abort in the completion cycle, a W1C in the cycle a cause is set, an abort
-  together with an error) and a reset during a job are not tested at the top
-  level.
+  exactly only as the spacing of ``irq_o`` rises in ``back_to_back`` and as
+  equal across the replays of ``abort_edge``. The time to read the first rows
+  and the pipeline depth are not bounded except by the targets of section
+  5.2.
+* The quiet window ends at the completion cycle of the failed or aborted job.
+  A job queued behind it is checked to start no burst up to that cycle, not
+  to start in the cycle after it.
+* The abort points are placed by bus events, so the step that the datapath
+  has reached at the abort is not observed. At ``mid_pair`` the odd row's
+  first write burst follows its first pixels by up to 16 beats of words and
+  the delay of the select unit.
+* ``abort_edge`` relies on replays that take exactly as many cycles as the
+  reference, which each replay that keeps DONE checks. The replay with the
+  abort one cycle early cannot check it.
+* The read errors are placed so that they come after the four pushes. Other
+  memory timing can move them, and the test then fails at its STATUS check
+  instead of passing with fewer jobs queued.
+* The requests that meet in one cycle and are not tested at the top level
+  are a push in the cycle a job starts with the queue full, a W1C in the
+  cycle a cause is set, an abort together with an error, and a pop together
+  with a new record.
+* Reset is tested in the first access cycle of a read only. A reset in the
+  setup or second access cycle, or during a write, is not tested for the
+  stereo engine.
+* No planted faults were run against these tests, so their power to catch a
+  wrong design rests on reasoning alone.

@@ -854,6 +854,211 @@ module sgof_sgm_tb;
   endfunction
 
   // ===========================================================================
+  // Bus log
+  // ===========================================================================
+
+  localparam int unsigned LoggedJobs = 8;
+  localparam int          NoJob      = -1;
+
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned addr;
+    bit              write;
+    int              job;
+  } bus_event_t;
+
+  bit              bus_log_on = 1'b0;
+  bus_event_t      burst_starts[$];
+  bus_event_t      burst_ends[$];
+  longint unsigned read_open[2][$];
+  longint unsigned write_open[$];
+  logic            last_arvalid = 1'b0;
+  logic            last_arready = 1'b0;
+  logic            last_awvalid = 1'b0;
+  logic            last_awready = 1'b0;
+  longint unsigned job_left_beats[LoggedJobs];
+  longint unsigned job_right_beats[LoggedJobs];
+  longint unsigned job_write_beats[LoggedJobs];
+  longint unsigned error_cycle    = 0;
+  longint unsigned error_addr     = 0;
+  bit              error_write    = 1'b0;
+  int unsigned     error_others   = 0;
+  bit              watch_on       = 1'b0;
+  bit              watch_write    = 1'b0;
+  longint unsigned watch_lo       = 0;
+  longint unsigned watch_hi       = 0;
+  longint unsigned watch_cycle    = 0;
+  longint unsigned reset_cycles   = 0;
+
+  function automatic int job_of(longint unsigned addr);
+    foreach (jobs[i]) begin
+      if (in_buffer(addr, jobs[i].left_base, jobs[i].left_stride, jobs[i].height) ||
+          in_buffer(addr, jobs[i].right_base, jobs[i].right_stride, jobs[i].height) ||
+          in_buffer(addr, jobs[i].out_base, jobs[i].out_stride, jobs[i].height)) return i;
+    end
+    return NoJob;
+  endfunction
+
+  function automatic void bus_log_clear();
+    burst_starts.delete();
+    burst_ends.delete();
+    foreach (job_left_beats[i]) begin
+      job_left_beats[i]  = 0;
+      job_right_beats[i] = 0;
+      job_write_beats[i] = 0;
+    end
+    error_cycle  = 0;
+    error_addr   = 0;
+    error_write  = 1'b0;
+    error_others = 0;
+    bus_log_on   = 1'b1;
+  endfunction
+
+  function automatic void watch_bursts(bit write, longint unsigned lo, longint unsigned hi);
+    watch_write = write;
+    watch_lo    = lo;
+    watch_hi    = hi;
+    watch_cycle = 0;
+    watch_on    = 1'b1;
+  endfunction
+
+  function automatic void log_event(bit is_end, longint unsigned addr, bit write);
+    bus_event_t entry;
+    if (!bus_log_on) return;
+    entry.cycle = u_mem.cycle;
+    entry.addr  = addr;
+    entry.write = write;
+    entry.job   = job_of(addr);
+    if (is_end) burst_ends.push_back(entry);
+    else burst_starts.push_back(entry);
+  endfunction
+
+  function automatic void note_error(longint unsigned addr, bit write);
+    if (error_cycle != 0) return;
+    error_cycle  = u_mem.cycle;
+    error_addr   = addr;
+    error_write  = write;
+    error_others = read_open[0].size() + read_open[1].size() + write_open.size() - 1;
+  endfunction
+
+  function automatic void watch_handshake(longint unsigned addr, bit write);
+    if (!watch_on || write != watch_write || addr < watch_lo || addr >= watch_hi) return;
+    watch_cycle = u_mem.cycle;
+    watch_on    = 1'b0;
+  endfunction
+
+  // The memory model checks the AXI outputs in reset too. PREADY is
+  // checked here as well, because the reset tests hold an APB access in
+  // the first reset cycle.
+  always @(posedge clk) begin : bus_monitor
+    longint unsigned addr;
+    int              job;
+    if (!rst_n) begin
+      if (pready !== 1'b0 || arvalid !== 1'b0 || awvalid !== 1'b0 || wvalid !== 1'b0 || bready !== 1'b0 ||
+          rready !== 1'b0) begin
+        $fatal(1, "reset: PREADY %b ARVALID %b AWVALID %b WVALID %b BREADY %b RREADY %b in reset cycle %0d",
+               pready, arvalid, awvalid, wvalid, bready, rready, u_mem.cycle);
+      end
+      reset_cycles++;
+      read_open[0].delete();
+      read_open[1].delete();
+      write_open.delete();
+      last_arvalid = 1'b0;
+      last_awvalid = 1'b0;
+    end else begin
+
+      // Burst starts
+      if (arvalid && !(last_arvalid && !last_arready)) log_event(1'b0, longint'(araddr), 1'b0);
+      if (awvalid && !(last_awvalid && !last_awready)) log_event(1'b0, longint'(awaddr), 1'b1);
+      last_arvalid = arvalid;
+      last_arready = arready;
+      last_awvalid = awvalid;
+      last_awready = awready;
+
+      // Address handshakes
+      if (arvalid && arready) begin
+        if (arid > 1) $fatal(1, "bus log: ARID %0d", arid);
+        read_open[arid[0]].push_back(longint'(araddr));
+        watch_handshake(longint'(araddr), 1'b0);
+      end
+      if (awvalid && awready) begin
+        write_open.push_back(longint'(awaddr));
+        job = job_of(longint'(awaddr));
+        if (job >= 0 && job < LoggedJobs) job_write_beats[job] += longint'(awlen) + 1;
+        watch_handshake(longint'(awaddr), 1'b1);
+      end
+
+      // Responses, in order within each ID
+      if (rvalid && rready) begin
+        if (rid > 1 || read_open[rid[0]].size() == 0) begin
+          $fatal(1, "bus log: R beat of ID %0d with no burst", rid);
+        end
+        addr = read_open[rid[0]][0];
+        job  = job_of(addr);
+        if (job >= 0 && job < LoggedJobs) begin
+          if (rid[0]) job_right_beats[job]++;
+          else job_left_beats[job]++;
+        end
+        if (rresp != 2'b00) note_error(addr, 1'b0);
+        if (rlast) begin
+          void'(read_open[rid[0]].pop_front());
+          log_event(1'b1, addr, 1'b0);
+        end
+      end
+      if (bvalid && bready) begin
+        if (write_open.size() == 0) $fatal(1, "bus log: B response with no burst");
+        addr = write_open[0];
+        if (bresp != 2'b00) note_error(addr, 1'b1);
+        void'(write_open.pop_front());
+        log_event(1'b1, addr, 1'b1);
+      end
+    end
+  end
+
+  function automatic int unsigned starts_between(longint unsigned first, longint unsigned last, int job);
+    int unsigned count;
+    count = 0;
+    foreach (burst_starts[i]) begin
+      if (burst_starts[i].cycle < first || burst_starts[i].cycle > last) continue;
+      if (job != NoJob && burst_starts[i].job != job) continue;
+      count++;
+    end
+    return count;
+  endfunction
+
+  // No burst starts from the sixth cycle after a failure or an abort up to
+  // the completion cycle of the job
+  task automatic expect_quiet(longint unsigned from, longint unsigned completion, string what);
+    int unsigned count;
+    count = starts_between(from + u_mem.quiet_slack, completion, NoJob);
+    if (count != 0) begin
+      foreach (burst_starts[i]) begin
+        if (burst_starts[i].cycle >= from + u_mem.quiet_slack && burst_starts[i].cycle <= completion) begin
+          $display("%s: burst at 0x%09h started in cycle %0d", what, burst_starts[i].addr,
+                   burst_starts[i].cycle);
+        end
+      end
+      $fatal(1, "%s: %0d bursts started from cycle %0d to the completion cycle %0d", what, count,
+             from + u_mem.quiet_slack, completion);
+    end
+  endtask
+
+  // Exact beat counts of one job, taken by address
+  task automatic check_job_traffic(int index, string what);
+    longint unsigned want_rd;
+    longint unsigned want_wr;
+    if (index >= LoggedJobs) $fatal(1, "%s: job %0d is past the bus log", what, index);
+    want_rd = longint'(jobs[index].height) * row_beats(jobs[index].width);
+    want_wr = longint'(jobs[index].height) * row_beats(2 * jobs[index].width);
+    if (job_left_beats[index] != want_rd || job_right_beats[index] != want_rd ||
+        job_write_beats[index] != want_wr) begin
+      $fatal(1, "%s: %0d left, %0d right and %0d write beats, the job needs %0d, %0d and %0d", what,
+             job_left_beats[index], job_right_beats[index], job_write_beats[index], want_rd, want_rd,
+             want_wr);
+    end
+  endtask
+
+  // ===========================================================================
   // Traffic and figures
   // ===========================================================================
 
@@ -1014,10 +1219,29 @@ module sgof_sgm_tb;
 
   int unsigned test_runs = 1;
 
+  // A left-edge case must hold invalid words in at least half of its first
+  // columns, or it does not reach the pixels where d > x
+  task automatic expect_left_edge(job_t job, int unsigned columns);
+    longint unsigned invalid;
+    invalid = 0;
+    for (longint unsigned y = 0; y < job.height; y++) begin
+      for (longint unsigned x = 0; x < columns; x++) begin
+        if (expected[job.first_word+y*job.width+x] == InvalidWord) invalid++;
+      end
+    end
+    $display("case: job %s has %0d invalid words in columns 0 to %0d", job.name, invalid, columns - 1);
+    if (2 * invalid < longint'(columns) * job.height) begin
+      $fatal(1, "case: job %s has too few invalid words at the left edge for +left_edge=%0d", job.name,
+             columns);
+    end
+  endtask
+
   // Each job of the case alone, from an idle engine
   task automatic test_case_job();
-    string name;
-    real   target;
+    string       name;
+    real         target;
+    int unsigned columns;
+    if ($value$plusargs("left_edge=%d", columns)) foreach (jobs[i]) expect_left_edge(jobs[i], columns);
     foreach (jobs[i]) begin
       run_job(i, {"job ", jobs[i].name});
       if ($value$plusargs("figure_cycles=%s", name)) begin
@@ -1324,25 +1548,32 @@ module sgof_sgm_tb;
 
   // PUSH and ABORT in one CTRL write end the active job ABORTED, drop the
   // queued job and run the pushed one. The quiet window of the bus model is
-  // not used here, because the pushed job starts soon after the abort.
+  // not used here, because the pushed job starts soon after the abort, so
+  // the bus log checks it up to the aborted job's completion cycle.
   task automatic test_abort_push();
-    job_t        job;
-    int unsigned delay;
+    job_t            job;
+    int unsigned     delay;
+    longint unsigned first_push;
+    longint unsigned abort_cycle;
     job = jobs[0];
     if (!$value$plusargs("abort_after=%d", delay)) delay = 2000;
     u_mem.win_clear();
     add_windows(job);
     poison_map(job);
+    bus_log_clear();
     write_staging(job);
     push();
+    first_push = push_cycle;
     reg_write(RegTag, 32'(job.tag + 1));
     push();
     reg_write(RegTag, 32'(job.tag + 2));
     clocks(int'(delay));
     expect_status(1'b1, 1, 0, "abort and push, before the write");
     reg_write(RegCtrl, CtrlAbort | CtrlPush);
+    abort_cycle = ctrl_access_cycle;
     wait_records(2);
     expect_record(job.tag, ResAborted, 32'h0, "abort and push, active job");
+    expect_quiet(abort_cycle, first_push + cpl_cycles, "abort and push");
     expect_record(job.tag + 2, ResDone, 32'h0, "abort and push, pushed job");
     jobs_open = 1'b0;
     expect_status(1'b0, 0, 0, "abort and push, at the end");
@@ -1350,6 +1581,637 @@ module sgof_sgm_tb;
     expect_idle_bus("abort and push");
     compare_map(job, "abort and push");
     check_stray_words("abort and push");
+  endtask
+
+  // ===========================================================================
+  // Tests: failures with jobs queued
+  // ===========================================================================
+
+  // The model's own quiet window would also stop the later jobs, so it is
+  // released as soon as the failing response has been given. The bus log
+  // then checks the window up to the failing job's record.
+  bit              release_quiet   = 1'b0;
+  bit              injected        = 1'b0;
+  longint unsigned injected_addr   = 0;
+  longint unsigned injected_cycle  = 0;
+
+  always @(posedge clk) begin
+    if (release_quiet && (u_mem.inj_r_cycle != 0 || u_mem.inj_b_cycle != 0)) begin
+      injected       = 1'b1;
+      injected_addr  = longint'(u_mem.inj_r_cycle != 0 ? u_mem.inj_r_addr : u_mem.inj_b_addr);
+      injected_cycle = u_mem.inj_r_cycle != 0 ? u_mem.inj_r_cycle : u_mem.inj_b_cycle;
+      release_quiet  = 1'b0;
+      u_mem.inj_r_on = 1'b0;
+      u_mem.inj_b_on = 1'b0;
+      u_mem.inj_r_arm = u_mem.inj_r_arm + 1;
+      u_mem.inj_b_arm = u_mem.inj_b_arm + 1;
+    end
+  end
+
+  task automatic arm_error(job_t job, string channel, logic [1:0] resp, int unsigned nth);
+    injected = 1'b0;
+    if (channel == "write") begin
+      u_mem.inj_b_on   = 1'b1;
+      u_mem.inj_b_resp = resp;
+      u_mem.inj_b_lo   = 33'(job.out_base);
+      u_mem.inj_b_hi   = 33'(job.out_base + job.out_stride * job.height);
+      u_mem.inj_b_nth  = nth;
+      u_mem.inj_b_arm = u_mem.inj_b_arm + 1;
+    end else if (channel == "left" || channel == "right") begin
+      u_mem.inj_r_on   = 1'b1;
+      u_mem.inj_r_resp = resp;
+      u_mem.inj_r_lo   = 33'(channel == "left" ? job.left_base : job.right_base);
+      u_mem.inj_r_hi   = 33'(channel == "left" ? job.left_base + job.left_stride * job.height :
+                                                 job.right_base + job.right_stride * job.height);
+      u_mem.inj_r_ids  = channel == "left" ? 'b01 : 'b10;
+      u_mem.inj_r_nth  = nth;
+      u_mem.inj_r_arm = u_mem.inj_r_arm + 1;
+    end else begin
+      $fatal(1, "error: +error_on=%s is not left, right or write", channel);
+    end
+    clocks(2);
+  endtask
+
+  // The first job fails and the three behind it run DONE. With
+  // +abort_in_drain an abort lands while the failed job drains, so the
+  // job keeps BUS_ERROR and the three are dropped.
+  task automatic test_error_queued();
+    string           channel;
+    string           resp_name;
+    string           what;
+    logic [1:0]      resp;
+    int unsigned     nth;
+    bit              abort_in_drain;
+    job_t            failing;
+    longint unsigned first_push;
+    longint unsigned completion;
+    longint unsigned abort_cycle;
+    int unsigned     started;
+    int unsigned     ended;
+    if (jobs.size() != SgmQueueDepth) $fatal(1, "error queued: the case needs %0d jobs", SgmQueueDepth);
+    if (!$value$plusargs("error_on=%s", channel)) $fatal(1, "error queued: +error_on is missing");
+    if (!$value$plusargs("error_resp=%s", resp_name)) $fatal(1, "error queued: +error_resp is missing");
+    if (!$value$plusargs("error_nth=%d", nth)) $fatal(1, "error queued: +error_nth is missing");
+    if (resp_name == "slverr") resp = RespSlverr;
+    else if (resp_name == "decerr") resp = RespDecerr;
+    else $fatal(1, "error queued: +error_resp=%s is not slverr or decerr", resp_name);
+    abort_in_drain = $test$plusargs("abort_in_drain");
+    what           = $sformatf("%s on %s", resp_name, channel);
+    failing        = jobs[0];
+
+    u_mem.win_clear();
+    foreach (jobs[i]) begin
+      add_windows(jobs[i]);
+      poison_map(jobs[i]);
+    end
+    arm_error(failing, channel, resp, nth);
+    release_quiet = 1'b1;
+    bus_log_clear();
+
+    foreach (jobs[i]) begin
+      write_staging(jobs[i]);
+      push();
+      if (i == 0) first_push = push_cycle;
+    end
+    expect_status(1'b1, jobs.size() - 1, 0, {what, ", after the pushes"});
+
+    if (abort_in_drain) begin
+      while (error_cycle == 0) @(posedge clk);
+      while (u_mem.cycle < error_cycle + u_mem.quiet_slack) @(posedge clk);
+      reg_write(RegCtrl, CtrlAbort);
+      abort_cycle = ctrl_access_cycle;
+      wait_records(1);
+      clocks(500);
+      expect_status(1'b0, 0, 1, {what, ", after the abort in the drain"});
+    end else begin
+      wait_records(jobs.size());
+    end
+    jobs_open = 1'b0;
+
+    // Failing job
+    if (!injected) $fatal(1, "%s: the error response was never given", what);
+    if (error_cycle != injected_cycle || error_addr != injected_addr) begin
+      $fatal(1, "%s: the bus log saw the error at 0x%09h in cycle %0d, the memory model at 0x%09h in %0d",
+             what, error_addr, error_cycle, injected_addr, injected_cycle);
+    end
+    $display("%s: error response at 0x%09h in cycle %0d with %0d other bursts outstanding", what, error_addr,
+             error_cycle, error_others);
+    if (error_others == 0) $fatal(1, "%s: no other burst was outstanding, so the drain is not tested", what);
+    expect_record(failing.tag, ResBusError, 32'(injected_addr), {what, ", failing job"});
+    completion = first_push + cpl_cycles;
+    if (error_cycle >= completion) $fatal(1, "%s: the record came before the error response", what);
+
+    // Drain of the failing job
+    started = 0;
+    ended   = 0;
+    foreach (burst_starts[i]) if (burst_starts[i].job == 0) started++;
+    foreach (burst_ends[i]) begin
+      if (burst_ends[i].job != 0) continue;
+      ended++;
+      if (burst_ends[i].cycle > completion) begin
+        $fatal(1, "%s: a burst at 0x%09h of the failing job ended in cycle %0d, after the record in %0d",
+               what, burst_ends[i].addr, burst_ends[i].cycle, completion);
+      end
+    end
+    if (started != ended) begin
+      $fatal(1, "%s: %0d bursts of the failing job started and %0d ended", what, started, ended);
+    end
+    expect_quiet(error_cycle, completion, what);
+    if (starts_between(error_cycle + u_mem.quiet_slack, '1, 0) != 0) begin
+      $fatal(1, "%s: the failing job started bursts after its failure", what);
+    end
+    for (int k = 1; k < jobs.size(); k++) begin
+      if (starts_between(0, completion, k) != 0) begin
+        $fatal(1, "%s: job %0d started a burst before the failing job's record in cycle %0d", what, k,
+               completion);
+      end
+    end
+
+    if (abort_in_drain) begin
+      if (abort_cycle <= error_cycle || abort_cycle >= completion) begin
+        $fatal(1, "%s: the abort in cycle %0d missed the drain from cycle %0d to %0d", what, abort_cycle,
+               error_cycle, completion);
+      end
+      expect_empty_fifo({what, ", abort in the drain"});
+      for (int k = 1; k < jobs.size(); k++) begin
+        if (starts_between(0, '1, k) != 0) $fatal(1, "%s: job %0d ran after the abort in the drain", what, k);
+      end
+      clear_irq(32'h2, what);
+      expect_idle_bus(what);
+      release_quiet = 1'b0;
+      run_job(1, {what, ", job after the abort in the drain"});
+    end else begin
+      for (int k = 1; k < jobs.size(); k++) begin
+        expect_record(jobs[k].tag, ResDone, 32'h0, $sformatf("%s, queued job %0d", what, k));
+        if (longint'(cpl_cycles) < step_cycles(jobs[k])) begin
+          $fatal(1, "%s: CPL_CYCLES %0d of job %0d is below its %0d step clocks", what, cpl_cycles, k,
+                 step_cycles(jobs[k]));
+        end
+      end
+      expect_status(1'b0, 0, 0, {what, ", at the end"});
+      clear_irq(32'h3, what);
+      expect_idle_bus(what);
+      for (int k = 1; k < jobs.size(); k++) begin
+        check_job_traffic(k, $sformatf("%s, queued job %0d", what, k));
+        compare_map(jobs[k], $sformatf("%s, queued job %0d", what, k));
+      end
+    end
+    release_quiet = 1'b0;
+    check_stray_words(what);
+  endtask
+
+  // ===========================================================================
+  // Tests: abort
+  // ===========================================================================
+
+  // Bus events that place an abort: the first read of the left frame, the
+  // first write burst of the odd map row of the middle row pair (the pair is
+  // then about W/3 pixels in at W = 480), the first write burst of the last
+  // map row, or the read of the last right frame row.
+  function automatic void watch_point(job_t job, string point);
+    longint unsigned row;
+    case (point)
+      "first_read": watch_bursts(1'b0, job.left_base, job.left_base + job.left_stride * job.height);
+      "mid_pair": begin
+        row = 2 * (job.height / 4) + 1;
+        watch_bursts(1'b1, job.out_base + row * job.out_stride, job.out_base + (row + 1) * job.out_stride);
+      end
+      "last_row": begin
+        row = job.height - 1;
+        watch_bursts(1'b1, job.out_base + row * job.out_stride, job.out_base + (row + 1) * job.out_stride);
+      end
+      "reads_done": begin
+        row = job.height - 1;
+        watch_bursts(1'b0, job.right_base + row * job.right_stride,
+                     job.right_base + (row + 1) * job.right_stride);
+      end
+      default: $fatal(1, "abort: +abort_point=%s is not first_read, mid_pair, last_row or reads_done", point);
+    endcase
+  endfunction
+
+  // An abort at a chosen point of the job, with +queued=N jobs behind it and
+  // with +second_abort another abort during the drain. The last job of the
+  // case then runs alone.
+  task automatic test_abort_point();
+    job_t            job;
+    string           point;
+    string           what;
+    int unsigned     queued;
+    bit              second;
+    longint unsigned first_push;
+    longint unsigned abort_cycle;
+    longint unsigned second_cycle;
+    longint unsigned completion;
+    longint unsigned handshakes;
+    job = jobs[0];
+    if (!$value$plusargs("abort_point=%s", point)) $fatal(1, "abort: +abort_point is missing");
+    if (!$value$plusargs("queued=%d", queued)) queued = 0;
+    if (queued > SgmQueueDepth) $fatal(1, "abort: +queued=%0d is past the queue depth", queued);
+    if (poll_mode) $fatal(1, "abort: the test finds the record by irq_o and cannot poll");
+    second = $test$plusargs("second_abort");
+    what   = $sformatf("abort at %s with %0d queued", point, queued);
+
+    u_mem.win_clear();
+    add_windows(job);
+    poison_map(job);
+    bus_log_clear();
+    watch_point(job, point);
+    write_staging(job);
+    irq_rise_armed = 1'b1;
+    push();
+    first_push = push_cycle;
+    for (int k = 1; k <= int'(queued); k++) begin
+      reg_write(RegTag, 32'(job.tag + k));
+      push();
+    end
+    expect_status(1'b1, queued, 0, {what, ", before the abort"});
+    while (watch_on) begin
+      @(posedge clk);
+      if (!irq_rise_armed) $fatal(1, "%s: the job ended before the abort point", what);
+    end
+    $display("%s: abort point reached in cycle %0d", what, watch_cycle);
+
+    reg_write(RegCtrl, CtrlAbort);
+    abort_cycle = ctrl_access_cycle;
+    u_mem.quiet_from_ext = abort_cycle + u_mem.quiet_slack;
+    if (second) begin
+      reg_write(RegCtrl, CtrlAbort);
+      second_cycle = ctrl_access_cycle;
+    end
+    reg_expect(RegStatus, 32'h0, 32'h1c, {what, ", queue after the abort"});
+    wait_record();
+    expect_idle_bus(what);
+    expect_record(job.tag, ResAborted, 32'h0, what);
+    expect_empty_fifo(what);
+    jobs_open  = 1'b0;
+    completion = first_push + cpl_cycles;
+    if (abort_cycle >= completion) begin
+      $fatal(1, "%s: the abort in cycle %0d came after the job ended", what, abort_cycle);
+    end
+    if (second && second_cycle >= completion) begin
+      $fatal(1, "%s: the second abort in cycle %0d came after the drain", what, second_cycle);
+    end
+    $display("%s: abort in cycle %0d%s, completion cycle %0d", what, abort_cycle,
+             second ? $sformatf(" and %0d", second_cycle) : "", completion);
+    check_irq_delay(completion, what);
+    clear_irq(32'h4, what);
+
+    handshakes = u_mem.handshakes;
+    clocks(500);
+    if (u_mem.handshakes != handshakes) $fatal(1, "%s: a dropped job ran after the abort", what);
+    expect_status(1'b0, 0, 0, {what, ", at the end"});
+    u_mem.quiet_from_ext = 0;
+
+    run_job(jobs.size() - 1, {what, ", job after the abort"});
+    check_stray_words(what);
+  endtask
+
+  // Cycles from the call to the access cycle of a write, with the one wait
+  // state of the port and the BFM driving at the falling edge
+  localparam int unsigned ApbLead = 3;
+
+  task automatic ctrl_write_in_cycle(logic [31:0] data, longint unsigned cycle, string what);
+    if (u_mem.cycle + ApbLead > cycle) $fatal(1, "%s: cycle %0d has passed for the CTRL write", what, cycle);
+    while (u_mem.cycle + ApbLead < cycle) @(posedge clk);
+    reg_write(RegCtrl, data);
+    if (ctrl_access_cycle != cycle) begin
+      $fatal(1, "%s: the CTRL write acted in cycle %0d, not in cycle %0d", what, ctrl_access_cycle, cycle);
+    end
+  endtask
+
+  task automatic push_pair(job_t first, job_t second, output longint unsigned first_push);
+    write_staging(first);
+    push();
+    first_push = push_cycle;
+    write_staging(second);
+    push();
+  endtask
+
+  // An abort one cycle before, in and one cycle after the completion cycle
+  // of a job with a second job queued. A reference run gives the
+  // completion cycle, and each replay must take exactly as long.
+  task automatic test_abort_edge();
+    job_t            first;
+    job_t            second;
+    string           what;
+    int              offsets[3] = '{-1, 0, 1};
+    longint unsigned reference;
+    longint unsigned first_push;
+    longint unsigned target;
+    if (jobs.size() != 2) $fatal(1, "abort edge: the case needs two jobs");
+    first  = jobs[0];
+    second = jobs[1];
+    u_mem.win_clear();
+    add_windows(first);
+    add_windows(second);
+
+    // Reference run
+    poison_map(first);
+    poison_map(second);
+    push_pair(first, second, first_push);
+    wait_records(2);
+    jobs_open = 1'b0;
+    expect_record(first.tag, ResDone, 32'h0, "abort edge, reference first job");
+    reference = cpl_cycles;
+    expect_record(second.tag, ResDone, 32'h0, "abort edge, reference second job");
+    clear_irq(32'h1, "abort edge, reference");
+    compare_map(first, "abort edge, reference first job");
+    compare_map(second, "abort edge, reference second job");
+
+    foreach (offsets[k]) begin
+      what = $sformatf("abort edge, offset %0d from the completion cycle", offsets[k]);
+      poison_map(first);
+      poison_map(second);
+      bus_log_clear();
+      push_pair(first, second, first_push);
+      target = first_push + reference + longint'(offsets[k]);
+      ctrl_write_in_cycle(CtrlAbort, target, what);
+      u_mem.quiet_from_ext = target + u_mem.quiet_slack;
+      wait_records(offsets[k] > 0 ? 2 : 1);
+      clocks(300);
+      jobs_open = 1'b0;
+      expect_status(1'b0, 0, offsets[k] > 0 ? 2 : 1, what);
+      expect_idle_bus(what);
+      if (offsets[k] < 0) begin
+        expect_record(first.tag, ResAborted, 32'h0, what);
+      end else begin
+        expect_record(first.tag, ResDone, 32'h0, what);
+        if (cpl_cycles != reference) begin
+          $fatal(1, "%s: the job took %0d cycles, %0d in the reference run", what, cpl_cycles, reference);
+        end
+        compare_map(first, what);
+      end
+      if (offsets[k] > 0) expect_record(second.tag, ResAborted, 32'h0, {what, ", second job"});
+      else if (starts_between(0, '1, 1) != 0) $fatal(1, "%s: the dropped second job made bursts", what);
+      expect_empty_fifo(what);
+      clear_irq(offsets[k] < 0 ? 32'h4 : offsets[k] == 0 ? 32'h1 : 32'h5, what);
+      u_mem.quiet_from_ext = 0;
+    end
+
+    run_job(1, "abort edge, job after the aborts");
+    check_stray_words("abort edge");
+  endtask
+
+  // Fill the completion FIFO with runs of one job, then queue more behind it
+  task automatic fill_records(job_t job, int unsigned first_tag, int unsigned queued, string what);
+    write_staging(job);
+    for (int k = 0; k < int'(SgmCplDepth); k++) begin
+      reg_write(RegTag, 32'(first_tag + k));
+      push();
+    end
+    wait_records(SgmCplDepth);
+    for (int k = 0; k < int'(queued); k++) begin
+      reg_write(RegTag, 32'(first_tag + SgmCplDepth + k));
+      push();
+    end
+    clocks(50);
+    expect_status(1'b0, queued, SgmCplDepth, what);
+  endtask
+
+  task automatic pop_done_records(int unsigned first_tag, string what);
+    for (int k = 0; k < int'(SgmCplDepth); k++) begin
+      expect_record(first_tag + k, ResDone, 32'h0, $sformatf("%s, record %0d", what, k));
+    end
+  endtask
+
+  // An abort while no job is active empties the queue and writes no
+  // record. Jobs wait in the queue of an idle engine only behind a full
+  // completion FIFO.
+  task automatic test_abort_idle();
+    job_t            job;
+    longint unsigned handshakes;
+    int unsigned     tag;
+    job = jobs[0];
+    u_mem.win_clear();
+    foreach (jobs[i]) add_windows(jobs[i]);
+    poison_map(job);
+
+    // Empty queue
+    handshakes = u_mem.handshakes;
+    reg_write(RegCtrl, CtrlAbort);
+    clocks(50);
+    expect_status(1'b0, 0, 0, "abort while idle, empty queue");
+    expect_empty_fifo("abort while idle, empty queue");
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, "abort while idle, empty queue");
+    if (irq !== 1'b0) $fatal(1, "abort while idle: irq_o is %b", irq);
+    if (u_mem.handshakes != handshakes) $fatal(1, "abort while idle: bus traffic without a job");
+
+    // Two jobs queued
+    tag = 16'h0a00;
+    fill_records(job, tag, 2, "abort while idle, two queued");
+    reg_write(RegCtrl, CtrlAbort);
+    expect_status(1'b0, 0, SgmCplDepth, "abort while idle, after the abort");
+    reg_expect(RegIrqStatus, 32'h1, 32'h7, "abort while idle, after the abort");
+    pop_done_records(tag, "abort while idle");
+    jobs_open  = 1'b0;
+    handshakes = u_mem.handshakes;
+    clocks(300);
+    if (u_mem.handshakes != handshakes) $fatal(1, "abort while idle: a dropped job ran after the pops");
+    expect_status(1'b0, 0, 0, "abort while idle, after the pops");
+    clear_irq(32'h1, "abort while idle");
+
+    // PUSH and ABORT in one write to an idle engine
+    tag = 16'h0b00;
+    fill_records(job, tag, 1, "abort and push while idle");
+    poison_map(job);
+    reg_write(RegTag, 32'(tag + 16'h80));
+    reg_write(RegCtrl, CtrlAbort | CtrlPush);
+    expect_status(1'b0, 1, SgmCplDepth, "abort and push while idle, after the write");
+    pop_done_records(tag, "abort and push while idle");
+    wait_records(1);
+    expect_record(tag + 16'h80, ResDone, 32'h0, "abort and push while idle, pushed job");
+    expect_empty_fifo("abort and push while idle");
+    jobs_open = 1'b0;
+    expect_status(1'b0, 0, 0, "abort and push while idle, at the end");
+    clear_irq(32'h1, "abort and push while idle");
+    expect_idle_bus("abort and push while idle");
+    compare_map(job, "abort and push while idle, pushed job");
+
+    run_job(jobs.size() - 1, "abort while idle, job after the aborts");
+    check_stray_words("abort while idle");
+  endtask
+
+  // ===========================================================================
+  // Tests: staging writes during jobs
+  // ===========================================================================
+
+  function automatic logic [31:0] staging_mask(logic [11:0] addr);
+    return addr == RegMatch ? MatchMask : addr == RegTag ? TagMask : '1;
+  endfunction
+
+  // Every staging register gets a full write and a write with two strobes
+  // low, and reads back the merged value
+  task automatic scribble_staging(string round);
+    logic [31:0] value;
+    logic [31:0] merged;
+    for (logic [11:0] addr = RegLeftBase; addr <= RegTag; addr += 4) begin
+      value = name_hash($sformatf("%s:%0h:full", round, addr));
+      reg_write(addr, value);
+      merged = value;
+      value  = name_hash($sformatf("%s:%0h:part", round, addr));
+      u_apb.apb_write(addr, value, 4'b1010, ExpectOkay);
+      merged = {value[31:24], merged[23:16], value[15:8], merged[7:0]};
+      reg_expect(addr, merged & staging_mask(addr), '1, {"staging scribble ", round});
+    end
+  endtask
+
+  // The first job runs while every staging register is scribbled on, the
+  // second job's descriptor is written and pushed, and the registers are
+  // scribbled on again while the second waits and while it runs
+  task automatic test_staging_rewrite();
+    job_t            first;
+    job_t            second;
+    longint unsigned handshakes;
+    if (jobs.size() != 2) $fatal(1, "staging: the case needs two jobs");
+    first  = jobs[0];
+    second = jobs[1];
+    u_mem.win_clear();
+    add_windows(first);
+    add_windows(second);
+    poison_map(first);
+    poison_map(second);
+    bus_log_clear();
+
+    handshakes = u_mem.handshakes;
+    write_staging(first);
+    push();
+    while (u_mem.handshakes == handshakes) @(posedge clk);
+    scribble_staging("first job");
+    expect_status(1'b1, 0, 0, "staging, first job running");
+    write_staging(second);
+    expect_staging(second, "staging, second descriptor");
+    push();
+    scribble_staging("second job queued");
+    expect_status(1'b1, 1, 0, "staging, second job queued");
+    wait_records(1);
+    scribble_staging("second job running");
+    expect_status(1'b1, 0, 1, "staging, second job running");
+    wait_records(2);
+    jobs_open = 1'b0;
+
+    expect_record(first.tag, ResDone, 32'h0, "staging, first job");
+    expect_record(second.tag, ResDone, 32'h0, "staging, second job");
+    expect_status(1'b0, 0, 0, "staging, at the end");
+    clear_irq(32'h1, "staging");
+    expect_idle_bus("staging");
+    check_job_traffic(0, "staging, first job");
+    check_job_traffic(1, "staging, second job");
+    compare_map(first, "staging, first job");
+    compare_map(second, "staging, second job");
+    check_stray_words("staging");
+  endtask
+
+  // ===========================================================================
+  // Tests: reset during traffic
+  // ===========================================================================
+
+  longint unsigned reset_end_cycle = 0;
+  longint unsigned apb_setup_cycle = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_end_cycle = u_mem.cycle + 1;
+    else if (psel && !penable) apb_setup_cycle = u_mem.cycle;
+  end
+
+  // Reset lands in the first access cycle of a read, so PREADY must stay
+  // low while PSEL and PENABLE are high
+  task automatic reset_in_access(int cycles, string what);
+    logic [31:0] data;
+    u_apb.allow_abort = 1'b1;
+    fork
+      u_apb.apb_read(RegStatus, data, ExpectOkay);
+      begin
+        clocks(1);
+        rst_n <= 1'b0;
+        jobs_open = 1'b0;
+      end
+    join
+    u_apb.allow_abort = 1'b0;
+    if (!u_apb.last_aborted) $fatal(1, "%s: the read in the reset completed", what);
+    clocks(cycles - 1);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic expect_reset_values(string what);
+    logic [31:0] data;
+    reg_read(RegId, data);
+    if (apb_setup_cycle != reset_end_cycle) begin
+      $fatal(1, "%s: the first read started in cycle %0d, reset ended in cycle %0d", what, apb_setup_cycle,
+             reset_end_cycle);
+    end
+    if (data !== SgmIdValue) $fatal(1, "%s: ID reads 0x%08h in the first access after reset", what, data);
+    reg_expect(RegConfig, 32'(MAX_WIDTH) << 16 | 32'(MAX_DISP), 32'h07ff_00ff, what);
+    reg_expect(RegCtrl, 32'h0, '1, what);
+    reg_expect(RegStatus, 32'h0, 32'hfd, what);
+    reg_expect(RegSticky, 32'h0, 32'h1, what);
+    reg_expect(RegIrqStatus, 32'h0, 32'h7, what);
+    reg_expect(RegIrqEnable, 32'h0, 32'h7, what);
+    expect_empty_fifo(what);
+    for (logic [11:0] addr = RegLeftBase; addr <= RegTag; addr += 4) reg_expect(addr, 32'h0, '1, what);
+    if (irq !== 1'b0) $fatal(1, "%s: irq_o is %b after reset", what, irq);
+  endtask
+
+  localparam int unsigned ResetCycles = 5;
+
+  // Reset while the frames are read (+reset_when=reads) or while write
+  // bursts are outstanding (+reset_when=writes), with a record, an
+  // interrupt cause, a full queue and the sticky flag to clear
+  task automatic test_reset_traffic();
+    job_t            job;
+    job_t            broken;
+    string           when;
+    string           what;
+    longint unsigned write_bursts;
+    longint unsigned valid_cycles;
+    longint unsigned checked;
+    job = jobs[0];
+    if (!$value$plusargs("reset_when=%s", when)) $fatal(1, "reset: +reset_when is missing");
+    if (when != "reads" && when != "writes") $fatal(1, "reset: +reset_when=%s is not reads or writes", when);
+    what = {"reset during ", when};
+    u_mem.win_clear();
+    add_windows(job);
+    poison_map(job);
+
+    broken     = break_rule(job, "p1_zero");
+    broken.tag = 16'h0e01;
+    write_staging(broken);
+    push();
+    wait_records(1);
+    write_bursts = u_mem.wr_bursts;
+    write_staging(job);
+    push();
+    for (int k = 1; k <= int'(SgmQueueDepth); k++) begin
+      reg_write(RegTag, 32'(job.tag + k));
+      push();
+    end
+    push(ExpectError);
+    expect_status(1'b1, SgmQueueDepth, 1, {what, ", before the reset"});
+    reg_expect(RegSticky, 32'h1, 32'h1, {what, ", before the reset"});
+    reg_expect(RegIrqStatus, 32'h2, 32'h7, {what, ", before the reset"});
+
+    if (when == "reads") begin
+      while (u_mem.outstanding_reads() < 2) @(posedge clk);
+      if (u_mem.wr_bursts != write_bursts) begin
+        $fatal(1, "%s: the job wrote before two reads were outstanding", what);
+      end
+    end else begin
+      while (u_mem.outstanding_writes() < 2) @(posedge clk);
+    end
+    $display("%s: %0d reads, %0d writes and %0d W beats outstanding in cycle %0d", what,
+             u_mem.outstanding_reads(), u_mem.outstanding_writes(), u_mem.pending_wbeats(), u_mem.cycle);
+    checked = reset_cycles;
+    reset_in_access(ResetCycles, what);
+    expect_reset_values({what, ", after the reset"});
+    if (reset_cycles - checked != ResetCycles) begin
+      $fatal(1, "%s: %0d reset cycles checked, %0d driven", what, reset_cycles - checked, ResetCycles);
+    end
+
+    valid_cycles = u_mem.valid_cycles;
+    clocks(200);
+    if (u_mem.valid_cycles != valid_cycles) $fatal(1, "%s: bus traffic after the reset without a job", what);
+    if (!poll_mode) reg_write(RegIrqEnable, 32'h7);
+    run_job(jobs.size() - 1, {what, ", job after the reset"});
+    check_stray_words(what);
   endtask
 
   // ===========================================================================
@@ -1363,11 +2225,16 @@ module sgof_sgm_tb;
     configure_bus();
     $display("tb: test %s, MAX_WIDTH %0d MAX_DISP %0d", test_name, MAX_WIDTH, MAX_DISP);
     case (test_name)
-      "bus_error":  test_runs = 2;
-      "abort":      test_runs = 2;
-      "queue_full": test_runs = 7;
-      "abort_push": test_runs = 2;
-      default:      test_runs = 1;
+      "bus_error":     test_runs = 2;
+      "abort":         test_runs = 2;
+      "queue_full":    test_runs = 7;
+      "abort_push":    test_runs = 2;
+      "error_queued":  test_runs = 2;
+      "abort_point":   test_runs = 2;
+      "abort_edge":    test_runs = 5;
+      "abort_idle":    test_runs = 13;
+      "reset_traffic": test_runs = 2;
+      default:         test_runs = 1;
     endcase
     load_case();
     clocks(2);
@@ -1383,6 +2250,12 @@ module sgof_sgm_tb;
       "invalid":      test_invalid();
       "queue_full":   test_queue_full();
       "abort_push":   test_abort_push();
+      "error_queued": test_error_queued();
+      "abort_point":  test_abort_point();
+      "abort_edge":   test_abort_edge();
+      "abort_idle":   test_abort_idle();
+      "staging":      test_staging_rewrite();
+      "reset_traffic": test_reset_traffic();
       default:        $fatal(1, "tb: unknown test '%s'", test_name);
     endcase
 

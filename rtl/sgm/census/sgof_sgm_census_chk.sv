@@ -83,8 +83,9 @@ module sgof_sgm_census_chk
       out_valid |-> (out_slot.first == (out_slot.group == '0)) &&
       (out_slot.last == (out_slot.group == last_group)));
 
+  // A flush may end a half before its last group
   a_pixel_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush)
       out_valid && !out_slot.last |=> out_valid && (out_slot.x == $past(
       out_slot.x
   )) && (out_slot.row_b == $past(
