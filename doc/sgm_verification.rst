@@ -976,38 +976,15 @@ map word written once, which gives exactly 4 bytes per pixel at a width of
 5.3 Known issues
 ----------------
 
-The five top-level tests listed below fail on the current RTL. Each run stops
-at the census unit's bound assertion ``a_pixel_held`` ("pixel changes inside a
-half") some cycles after the abort write or the failing response, while the
-job drains. They are listed as known issues. The same runs with the
-assertions switched off at run time (``+verilator+noassert``) passed every
-check of the testbench, so the records, the quiet window, the drain and the
-jobs that follow behaved as specified. This shows the assertion firing, not
-whether the assertion or the census unit is at fault.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
-
-   * - Test
-     - Stimulus at the failure
-   * - ``sgm_abort_mid_pair``
-     - abort about 40 cycles before the assertion, in the middle row pair of
-       a 480x10 job at NDISP 32
-   * - ``sgm_abort_queued``
-     - the same with three jobs queued
-   * - ``sgm_abort_last_row``
-     - abort in the last row pair of the same job
-   * - ``sgm_error_write_slverr_queued``
-     - SLVERR on the third map burst of a 200x16 job at NDISP 64, about 100
-       cycles before the assertion
-   * - ``sgm_error_write_decerr_queued``
-     - DECERR on the sixth map burst of the same job
-
-The aborts at the first read and after the last read and the read errors pass
-with the assertion enabled. The quality test ``sgm_quality_320`` misses its
-mean-error figure on the box scene at 320x200 (section 3) and is also listed
-as a known issue.
+No top-level test of the stereo engine fails on the current RTL. Five tests
+(``sgm_abort_mid_pair``, ``sgm_abort_queued``, ``sgm_abort_last_row``,
+``sgm_error_write_slverr_queued`` and ``sgm_error_write_decerr_queued``)
+first stopped at the census unit's assertion ``a_pixel_held`` when the flush
+of the drain came in the middle of a half. The datapath is specified to drop
+every slot at a flush, which ``a_flush_clears`` asserts, so the assertion was
+wrong and now ignores the cycle of a flush. With it the five tests pass. The
+quality test ``sgm_quality_320`` misses its mean-error figure on the box scene
+at 320x200 (section 3) and is listed as a known issue.
 
 5.4 Limits of the top-level tests
 ---------------------------------
