@@ -105,9 +105,10 @@ endif
 # With the block above the gradient unit and the iteration stage still missed
 # BC hold into a line RAM macro by 2.5 and 1.8 ps, because the extraction
 # after detailed routing took more than the 10 ps margin from estimates that
-# had met it. These two units repair hold once more after detailed routing,
-# on the extracted parasitics. Only they read the block.
-ifneq ($(filter $(SGOF_UNIT),grad iter_stage),)
+# had met it, and the pyramid unit's layout of its current RTL missed by
+# 4.6 ps the same way. These units repair hold once more after detailed
+# routing, on the extracted parasitics. Only they read the block.
+ifneq ($(filter $(SGOF_UNIT),pyr grad iter_stage),)
 export POST_DETAIL_ROUTE_TCL         = $(SGOF_ROOT)/syn/post_route_hold.tcl
 export SGOF_POST_ROUTE_HOLD_MARGIN   = 5
 endif
