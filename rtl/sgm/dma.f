@@ -11,3 +11,4 @@ rtl/dma/sgof_dma_cmd_reg_chk.sv
 rtl/dma/sgof_dma_rd_chk.sv
 rtl/dma/sgof_dma_wr_chk.sv
 rtl/sgm/dma/sgof_sgm_dma_chk.sv
+rtl/sgm/dma/sgof_sgm_dma_power_chk.sv
