@@ -15,6 +15,10 @@ survivor that does not fail the run.
 
 With --check, each row's old text is looked up in the RTL instead, and the
 rows whose text has moved or is gone are listed.
+
+The flow engine's table is the default. --table dv/mutants/sgm_mutants.tsv
+runs the stereo engine's table with its own unit list,
+dv/mutants/sgm_units.txt, and the stereo unit tests.
 """
 
 import argparse
@@ -42,8 +46,24 @@ UNIT_TESTS = {
     "iter": ["dv/unit/iter/tests.txt"],
 }
 
+# Stereo engine units: their unit list where they have one, else the top level
+SGM_TABLE = ROOT / "dv/mutants/sgm_mutants.tsv"
+SGM_UNITS = ROOT / "dv/mutants/sgm_units.txt"
+SGM_UNIT_TESTS = {
+    "regs": ["dv/sgm/unit/ctrl/tests.txt"],
+    "seq": ["dv/sgm/unit/ctrl/tests.txt"],
+    "dma": ["dv/sgm/unit/dma/tests.txt"],
+    "census": ["dv/sgm/tb/tests.txt"],
+    "cost": ["dv/sgm/tb/tests.txt"],
+    "agg": ["dv/sgm/unit/agg/tests.txt"],
+    "select": ["dv/sgm/unit/select/tests.txt"],
+}
+
 
 EQY_DIR = ROOT / "dv/mutants/eqy"
+
+# Table and unit map of this run, set by main
+SETTINGS = {"table": TABLE, "unit_tests": UNIT_TESTS}
 
 
 def prove_row(row, copy, jobs):
@@ -65,6 +85,7 @@ def prove_row(row, copy, jobs):
 
 def run_row(row, eqy_jobs=1):
     ident, unit, kind, location, operator, old, new, test = row
+    unit_tests = SETTINGS["unit_tests"]
     file, number = location.split(":")
     copy = WORK / ident
     if copy.exists():
@@ -83,7 +104,7 @@ def run_row(row, eqy_jobs=1):
     if test.startswith("equivalent:"):
         return prove_row(row, copy, eqy_jobs)
 
-    lists = [copy / name for name in UNIT_TESTS[unit] if (copy / name).exists()]
+    lists = [copy / name for name in unit_tests[unit] if (copy / name).exists()]
     if not lists:
         return ident, "no-tests", ""
 
@@ -113,7 +134,8 @@ def run_row(row, eqy_jobs=1):
 
 
 def read_rows():
-    lines = TABLE.read_text().splitlines() if TABLE.exists() else []
+    table = SETTINGS["table"]
+    lines = table.read_text().splitlines() if table.exists() else []
     lines = [line for line in lines if line.strip() and not line.startswith("#")]
     return [line.split("\t") for line in lines[1:]]
 
@@ -157,12 +179,23 @@ def main():
     parser.add_argument("--only", nargs="*", default=[], help="run only these mutant ids")
     parser.add_argument("--eqy-jobs", type=int, default=2, help="parallel partitions of one eqy proof")
     parser.add_argument("--check", action="store_true", help="only look up each row's old text in the RTL")
+    parser.add_argument("--table", type=pathlib.Path, default=TABLE, help="mutant table to run")
+    parser.add_argument("--units", type=pathlib.Path, default=None,
+                        help="units whose rows run, by default the list of the table")
     args = parser.parse_args()
+    table = (args.table if args.table.is_absolute() else pathlib.Path.cwd() / args.table).resolve()
+    stereo = table == SGM_TABLE
+    SETTINGS["table"] = table
+    SETTINGS["unit_tests"] = SGM_UNIT_TESTS if stereo else UNIT_TESTS
+    units_file = args.units or (SGM_UNITS if stereo else UNITS)
+    global WORK
+    if stereo:
+        WORK = WORK / "sgm"
     if args.check:
         return check_rows(read_rows())
 
-    units = {line.split()[0] for line in UNITS.read_text().splitlines()
-             if line.strip() and not line.startswith("#")} if UNITS.exists() else set()
+    units = {line.split()[0] for line in units_file.read_text().splitlines()
+             if line.strip() and not line.startswith("#")} if units_file.exists() else set()
     rows = read_rows()
     rows = [row for row in rows if row[1] in units and (not args.only or row[0] in args.only)]
     if not rows:
