@@ -10,9 +10,11 @@ with the digest of rtl/ and dv/ it ran on. A test without a run on the tree
 as it stands is built and run here.
 
 Only the shipped RTL counts: the files that rtl/sgof.f names, less the
-checkers. Points of excluded source lines are listed in exclusions.txt with
-their reasons. The run ends with `coverage: N passed, M failed`, counting
-the two threshold checks, every cover point and the test runs.
+checkers. With --list rtl/sgm.f the stereo engine's files count instead, and
+only the cover points and exclusions of those files are checked. Points of
+excluded source lines are listed in exclusions.txt with their reasons. The
+run ends with `coverage: N passed, M failed`, counting the two threshold
+checks, every cover point and the test runs.
 """
 
 import argparse
@@ -32,7 +34,6 @@ sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
 
 COVER_DIR = run_tests.COVER_DIR
-COVER_FILES = [path for path, _ in run_tests.COVER_BINDS]
 EXCLUSIONS = COVER_DIR / "exclusions.txt"
 
 LINE_TARGET = 90.0
@@ -49,9 +50,17 @@ BRANCH_ARMS = {"if", "else", "cond_then", "cond_else"}
 # -----------------------------------------------------------------------------
 # File lists
 # -----------------------------------------------------------------------------
+FILE_LIST = [ROOT / "rtl/sgof.f"]
+
+
 def shipped_files():
-    return sorted(name for name in run_tests.read_file_list(ROOT / "rtl/sgof.f")
+    return sorted(name for name in run_tests.read_file_list(FILE_LIST[0])
                   if name.startswith("rtl/") and not name.endswith("_chk.sv"))
+
+
+def cover_files():
+    listed = set(run_tests.read_file_list(FILE_LIST[0]))
+    return [path for path, bound in run_tests.COVER_BINDS if bound in listed]
 
 
 # -----------------------------------------------------------------------------
@@ -165,7 +174,10 @@ def source_line(cache, file, number):
 
 def cover_names():
     names = []
-    for path in COVER_FILES:
+    files = cover_files()
+    if not files:
+        return names
+    for path in files:
         code = re.sub(r"//.*", "", path.read_text())
         names += re.findall(r"(\w+)\s*:\s*cover\s+property", code)
     if not names:
@@ -290,7 +302,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--filter", default="")
     parser.add_argument("--analyse-only", action="store_true", help="reuse the merged data of the last run")
+    parser.add_argument("--list", type=pathlib.Path, default=pathlib.Path("rtl/sgof.f"),
+                        help="file list whose RTL counts, less the checkers")
     args = parser.parse_args()
+    FILE_LIST[0] = args.list if args.list.is_absolute() else ROOT / args.list
 
     run_tests.OPT[0] = args.opt
     run_tests.COVERAGE[0] = True
@@ -366,7 +381,10 @@ def main():
             percent = 100.0 * hit / total if total else 0.0
             checks.append(("branch arms", total > 0 and percent >= BRANCH_TARGET,
                            f"{percent:.2f}% ({hit}/{total}), target {BRANCH_TARGET:.0f}%"))
+            shipped = set(shipped_files())
             for rule in result["exclusions"]:
+                if rule["file"] not in shipped:
+                    continue
                 path = ROOT / rule["file"]
                 lines = path.read_text().splitlines() if path.exists() else []
                 matches = sum(1 for line in lines if line.strip() == rule["text"])
