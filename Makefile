@@ -91,12 +91,14 @@ elab:
 # -----------------------------------------------------------------------------
 coverage:
 	$(PYTHON) dv/coverage/run_coverage.py -j $(JOBS) --opt=-O0 $(UNIT_LISTS) $(TOP_LIST)
+	$(PYTHON) dv/coverage/run_coverage.py -j $(JOBS) --opt=-O0 --list rtl/sgm.f $(filter-out %/model/sgm/tests.txt,$(SGM_LISTS))
 
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS)
+	$(PYTHON) dv/mutants/run_mutants.py -j $(JOBS) --table dv/mutants/sgm_mutants.tsv
 
 # -----------------------------------------------------------------------------
 # Formal
