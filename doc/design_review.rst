@@ -15,7 +15,7 @@ case could show were kept. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-16). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-18). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -378,3 +378,28 @@ listed below.
        stops at the flow's buffer limit. The second layout meets BC hold by
        3.34 ps.
      - ``make pnr``: DMA unit (passes on its second layout)
+   * - CL-17
+     - A frame of 4095 rows, the largest legal height, with two or more
+       levels. The pyramid unit halved the level height in 12 bits, so
+       4095 + 1 wrapped to zero and level 1 got no rows, while the sequencer
+       computed 2048. The pyramid checker stops the job in its first pass.
+     - high
+     - The pyramid unit forms the rounded half in 13 bits. The package's
+       ``half_up`` keeps its 12-bit form and is used only on widths, which
+       are at most 1920.
+     - ``make test``: ``two_levels_height_4095`` (fails on the unfixed unit)
+   * - CL-18
+     - With the clock sink clusters and 10 ps hold margin of CL-16, the
+       gradient unit and the iteration stage still missed hold at BC into a
+       line RAM macro, by 2.50 ps and 1.76 ps. The repairs had met the 10 ps
+       margin on the estimates of global routing, and the extraction after
+       detailed routing took 12.5 ps and at least 11.8 ps from those paths.
+     - medium
+     - A hold repair on the extracted parasitics after detailed routing,
+       with incremental routing of the touched nets, in a block of the flow
+       configuration that only these two units and the pyramid unit read.
+       The gradient unit then meets BC hold by 4.67 ps, the iteration stage
+       by 5.06 ps and the pyramid unit, laid out again after CL-17 and
+       missing by 4.57 ps before the repair, by 0.02 ps.
+     - ``make pnr``: pyramid unit, gradient unit and iteration stage
+       (layout table)

@@ -649,76 +649,87 @@ One-level 16x16 job on the gate netlist     DONE after 480 cycles, flow     make
                                             outputs known after reset
 ==========================================  ==============================  ===========
 
-The unit layouts of the current RTL and constraint file that have finished
-are listed below, with slack in ps as read by ``syn/report.py`` and the peak
-memory of detailed routing. Each was laid out from the checkout of one
-commit, 7ab5e20 for the pyramid and gradient units, ab26b07 for the router
-and the rest of the iteration unit, 1e48a0b for the register unit and
-077a16c for the sequencer, 98242c7 for the iteration stage and 42b659c
-for the DMA and warp units, whose unit RTL files and constraint file are
-the same as today's. The flow configuration has changed since the earlier
-layouts only in two blocks, one that only the iteration stage reads and
-one that only the DMA and warp units read, and since 42b659c only in a
-comment. They ran
-with one to six router threads, beside CI runs and other layouts at low
-priority.
+The unit layouts of the current RTL and constraint file are listed below,
+with slack in ps as read by ``syn/report.py`` and the peak memory of
+detailed routing. Each was laid out from the checkout of one commit, ab26b07
+for the router and the rest of the iteration unit, 1e48a0b for the register
+unit, 077a16c for the sequencer and 42b659c for the DMA and warp units,
+whose unit RTL files and constraint file are the same as today's. The
+gradient unit and the iteration stage were placed and routed to global
+routing from aeaa1a1 and routed from 7ceffed, the pyramid unit placed from
+e2f2ad4 and routed from 290862c; these differ from today's files only in
+blocks of the flow configuration that the earlier units do not read. The
+flow configuration has blocks that only the DMA, warp, gradient and
+iteration stage units read (clock sink clusters and a 10 ps margin) and
+that only the pyramid, gradient and iteration stage units read (a hold
+repair after detailed routing, below). The layouts ran with one to
+six router threads, beside CI runs and other layouts.
 
 ==========  ======  ======  ===============  ===============  =======  ======
 Unit        Cells   Macros  WC setup / hold  BC setup / hold  Route    Result
 ==========  ======  ======  ===============  ===============  =======  ======
-pyr         9,802   20      +1023.4 / +3.5   +1252.4 / +0.5   6.3 GB   pass
+pyr         9,864   20      +1061.5 / +7.6   +1269.0 / +0.0   6.0 GB   pass
 route       2,107   0       +1052.5 / +15.9  +1240.5 / +3.8   2.6 GB   pass
 iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
 regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
-grad        20,905  6       +552.2 / +38.9   +1171.7 / -1.7   7.5 GB   fail
+grad        20,905  6       +558.8 / +28.1   +1172.3 / +4.7   7.8 GB   pass
 seq         22,167  0       +528.3 / +13.1   +1001.1 / +2.4   7.5 GB   pass
-iter_stage  28,969  10      +462.0 / +44.0   +1183.7 / -0.7   11.2 GB  fail
+iter_stage  28,969  10      +466.3 / +31.6   +1194.4 / +5.1   10.6 GB  pass
 dma         53,818  23      +488.2 / +29.8   +656.2 / +3.3    20.6 GB  pass
 warp        48,532  56      +404.7 / +27.5   +1018.7 / +2.0   18.7 GB  pass
 ==========  ======  ======  ===============  ===============  =======  ======
 
 Every net of the nine is routed with no DRC violation, and both supply
-nets reach every cell. The register unit (2,155 um2 of cells) routed with one
+nets reach every cell. The pyramid unit's BC hold slack is +0.02 ps, a pass
+with no margin to spare. The register unit (2,155 um2 of cells) routed with one
 thread in a flow of 3.2 h, the gradient unit with two threads in 3.8 h and
 the sequencer (3,094 um2) with three threads in 1.5 h, of which detailed
 routing took 54 min.
 
-The gradient unit misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path,
-from the flop ``beat_in_sample[27]`` to data input 13 of its 32x46 sample
-row macro (``u_sample_row``), on one clock tree for macro and register
-clock pins (design review, CL-6 and CL-14). Its earlier finished layout, on
-a separate macro tree, missed by 3.5 ps. No third layout was made. The
-cause is
-still skew at the macro: its clock pin hangs from a fourth-level clock
-buffer through a wire of 66.9 ps, and the timing report of the path puts
-the clock at the macro at 153.1 ps against 123.4 ps at the flop that feeds
-it, which the hold repair of the flow did not make up. The fixes left are a
-flop for the RAM inputs placed beside the macro, or a clock tree that
-balances the macro pins against the flops that feed them. Neither was
-tried.
+The gradient unit and the iteration stage missed hold at BC into a line
+RAM macro in their earlier layouts: the gradient unit by 3.5 ps on a
+separate macro clock tree and by 1.66 ps on one tree for macro and register
+clock pins (design review, CL-6 and CL-14), the iteration stage by 2.69 ps
+with a 5 ps hold margin and by 0.73 ps with a 15 ps margin, when the
+extraction after detailed routing took 15.7 ps from its worst path.
 
-The iteration stage misses hold at BC by 0.73 ps on one path, after two
-layouts. The first (6,213 um2 of cells, three router threads, a flow of
-1.75 h, 10.2 GB in detailed routing), made with the flow configuration of
-the other units, missed by 2.69 ps (TNS -7.85 ps) on data inputs of its row
-RAM macros. There the macro got the clock 9.5 ps before the flop that feeds
-it, so the cause was not skew. The macro needs 50 ps of hold and the clock
-uncertainty adds 50 ps, and the repair after global routing, with its
-margin of 5 ps, left the path at that margin by the estimate of global
-routing, from which the extraction after detailed routing took 7.7 ps. The
-stage is now repaired with a 15 ps margin (``HOLD_SLACK_MARGIN`` in a block
-of the flow configuration that only the stage reads, so no other unit's
-layout changes). The second layout, from the same placement, had 5,361
-hold buffers from the repair after CTS instead of 2,976 and 73 more after
-global routing, both repairs reaching +15.0 ps by the estimates. Its
-detailed routing ran with six threads in 32 min and peaked at 11.2 GB. It
-misses by 0.73 ps (TNS -0.73 ps) on one path, from ``item_prev_q[31]`` to
-data input 31 of a 128x64 row RAM macro, whose last wire into the macro
-pin has 20.0 ps of delay at BC. The extraction took 15.7 ps from that
-path, so no fixed repair margin bounds the error on nets into macro pins.
-The fixes left are a hold repair on the extracted parasitics after detailed
-routing, or macro pin access that global routing estimates well. Neither
-was tried.
+Both were then laid out with the clock sink clusters and the 10 ps hold
+margin of the DMA and warp units (below). The gradient unit missed by
+2.50 ps, from ``beat_in_sample[25]`` to write data input 57 of its 128x64
+sample row macro, whose clock arrived 5.5 ps after the feeding flop's. The
+iteration stage missed by 1.76 ps, from ``in_flow_q[15]`` through three hold
+buffers to write data input 15 of a 128x64 row RAM macro, whose clock
+arrived 14.0 ps after the flop's. The repairs had inserted 2,991 and 77 hold
+buffers (gradient unit) and 3,936 and 76 (iteration stage) after CTS and
+global routing and met the 10 ps margin on the estimates, from which the
+extraction took 12.5 ps and at least 11.8 ps. The cause is therefore the
+estimate of the nets into macro pins, which no fixed margin bounds (design
+review, CL-18).
+
+The second layout of each repairs hold once more after detailed routing, on
+the extracted parasitics (``syn/post_route_hold.tcl``, run by the flow's
+hook after detailed routing, in a block of the flow configuration that only
+the pyramid unit, the gradient unit and the iteration stage read). The
+script extracts the routed design, repairs every path under a 5 ps hold
+margin at either corner with hold buffers, legalizes them, routes the
+touched nets with incremental global routing and a second pass of the
+detailed router in the same session, and extracts again. Both layouts were
+routed from the placement, clock tree and global routing of the first. In
+the gradient unit the script found 6 endpoints under the margin, inserted 6
+buffers and left +4.67 ps, and the step of detailed routing took 37.5 min
+with three threads (16 min of it in the script) and peaked at 7.84 GB. In
+the iteration stage it inserted 5 buffers and left +5.06 ps, and the step
+took 58.4 min (26 min in the script) and peaked at 10.55 GB. Both pass the
+sign-off timing of ``syn/pnr_sta.tcl`` on the final extraction, with no
+DRC violation after either pass of the detailed router.
+
+The pyramid unit changed in its level heights (design review, CL-17), so
+it was laid out again. With the flow configuration of its earlier layout it
+missed hold at BC by 4.57 ps (TNS -16.52 ps) into its line RAM macros, and
+it was then given the same repair after detailed routing, routed from the
+same placement. The script found 173 endpoints under the 5 ps margin,
+inserted 41 buffers and left +0.02 ps, and the step of detailed routing took
+25.1 min with four threads (12 min in the script) and peaked at 6.0 GB.
 
 The DMA unit passes on its second layout. Its first (12,911 um2 of cells)
 missed hold at BC by 13.76 ps (TNS -100.86 ps); its detailed routing ran
