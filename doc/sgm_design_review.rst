@@ -72,8 +72,9 @@ that covers each are listed below.
        queue goes on with no hold. An abort ends the active job and empties
        the queue, and the datasheet gives the outcome of a push that meets
        an abort.
-     - ``make test``: ``sgm_bus_error_left``, ``sgm_bus_error_right``,
-       ``sgm_bus_error_write``, ``sgm_abort_push``, ``sgm_errors`` and
+     - ``make test``: ``sgm_error_left_slverr_queued`` and the other R and
+       B error tests with three jobs queued, each later job matched with the
+       model; ``sgm_abort_queued``, ``sgm_abort_push``, ``sgm_errors`` and
        ``sgm_abort_with_push``
    * - SR-5
      - d* is the smallest minimizer, so S(d*-1) > S(d*) and the parabola
