@@ -50,10 +50,10 @@ verification plan.
 
 | Folder | Contents |
 |---|---|
-| rtl/ | RTL, one module per file, `rtl/sgof.f` lists the whole design with its bound checkers |
+| rtl/ | RTL, one module per file, `rtl/sgof.f` lists the whole flow engine with its bound checkers; `rtl/sgm/` holds the stereo engine, listed by `rtl/sgm.f` |
 | doc/ | interface datasheet, algorithm and error budget, microarchitecture and physical design, verification plan, design review |
-| dv/model/ | bit-exact NumPy model, float64 model, scenes, case generator, endpoint error of a dumped flow |
-| dv/unit/, dv/tb/ | unit testbenches and the top-level testbench |
+| dv/model/ | bit-exact NumPy model, float64 model, scenes, case generator, endpoint error of a dumped flow; `dv/model/sgm/` the stereo model, scenes, case generator and quality measure |
+| dv/unit/, dv/tb/ | unit testbenches and the top-level testbench; `dv/sgm/` the same for the stereo engine |
 | dv/coverage/ | coverage run, exclusions and the bound cover points |
 | dv/formal/ | SymbiYosys proofs and their simulation twins |
 | dv/mutants/ | mutant table of deliberate test bugs, each applied only to a copy of the RTL, its scripts and eqy proofs |
@@ -69,14 +69,14 @@ flow scripts for ASAP7 in `FLOW_HOME`.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the four shipped builds (1280/8/3, 320/2/1, 1920/4/4, 320/4/2); waivers with reasons are in `rtl/lint/waivers.vlt` and the Makefile |
-| `make elab` | Yosys elaboration of the four builds: no latch, loop, undriven or multiply driven net |
-| `make test` | model self-checks and accuracy, every unit testbench and the top-level tests, each from a random initial state seeded by its name |
+| `make lint` | Verilator -Wall and slang on the four shipped builds (1280/8/3, 320/2/1, 1920/4/4, 320/4/2) and the four stereo builds (MAX_WIDTH/MAX_DISP 1280/128, 320/64, 640/64, 1920/128); waivers with reasons are in `rtl/lint/waivers.vlt` and the Makefile |
+| `make elab` | Yosys elaboration of the eight builds: no latch, loop, undriven or multiply driven net |
+| `make test` | model self-checks and accuracy, every unit testbench and the top-level tests of both engines, each from a random initial state seeded by its name |
 | `make coverage` | line and branch-arm coverage of the shipped RTL over the `make test` simulations, thresholds of 90 %, and the cover points |
 | `make formal` | SymbiYosys proofs and their simulation twins |
 | `make mutants` | the mutant table, each fault on its own copy against its test, and the eqy equivalence proofs |
-| `make perf` | the 1280x800 target tests, the warp unit on the rough scenes and the motion range |
-| `make synth` | synthesis of the default build (1280/8/3) and slow-corner timing of its netlist |
+| `make perf` | the 1280x800 target tests of both engines, the warp unit on the rough scenes and the motion range |
+| `make synth` | synthesis of the default build (1280/8/3) and of the stereo default build (1280/128), and slow-corner timing of each netlist |
 | `make pnr` | the stock OpenROAD flow on the reduced build (320/2/3), unit by unit behind wrappers that only flatten the interface ports, because the build synthesizes to about 218,000 cells, far past 40,000; the iteration unit is laid out as one stage (`iter_stage`, instantiated NUM_STAGES times) and the rest of the unit (`iter_rest`); then `make gate` |
 | `make top_sta` | timing of the assembled reduced build at WC and BC from the routed unit layouts in `TOP_STA_RESULTS`, with an assumed wire between units (`TOP_STA_STAGE=synth` takes the synthesized unit netlists) |
 | `make gate` | the synthesized 320/2/1 netlist runs one job in Icarus |
@@ -112,16 +112,95 @@ Each figure below names the make target that measured it.
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
 | Cells, RAM macros and macro outline area, default build | | 438,640 cells, 171 macros, 79,728 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +435.3 ps, no endpoint under 208 ps | yes | `make synth` |
-| Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass on the current RTL: pyramid unit, router, rest of the iteration unit, register unit, sequencer, DMA unit (second layout), warp unit; gradient unit misses BC hold by 1.66 ps after two layouts; iteration stage misses BC hold by 0.73 ps after two layouts (see known issues, Layout) | no | `make pnr` |
+| Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass on the current RTL for all nine: pyramid unit, router, rest of the iteration unit, register unit, sequencer, DMA unit, warp unit, gradient unit and iteration stage; the least BC hold slack is +0.02 ps (pyramid unit) | yes | `make pnr` |
 | Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
 Every figure of the table was measured on the current RTL with the make
 target that it names, except the figure marked as before the port changes,
-which is kept for comparison. `make perf` ran with the simulation models built
+which is kept for comparison, and the `make perf`, `make synth` and
+`make top_sta` figures, which were measured before the pyramid unit's
+level-height fix. That fix changes only the height of a level below a
+frame of 4095 rows, which no perf job uses. `make perf` ran with the simulation models built
 without C++ optimization (`--opt=-O0`), which changes no cycle or byte count,
 and every perf run matched the model word for word (11 passed, 0 failed,
 5,696 s with two workers).
+
+## Release 1.0
+
+Release 1.0 of the optical-flow engine is the commit tagged `v1.0`. Its
+sign-off figures are listed below, each with the make target that measured
+it.
+
+| Check | Result | Make target |
+|---|---|---|
+| Unit layouts of the reduced build (320/2/3), all nine units | routed, no DRC violation, power grid connected, no negative slack at WC or BC; least BC hold slack +0.02 ps (pyramid unit), least WC setup slack +404.7 ps (warp unit); figures per unit in the microarchitecture, section 7.4 | `make pnr` |
+| Gate-level job on the synthesized 320/2/1 netlist, started from X in Icarus | DONE after 480 cycles, 1,024 flow bytes match the model, every control output known after reset (on the release RTL, 10 min) | `make gate` |
+| CI on a clean clone of the release commit with an empty HOME | RELEASE_CI | `.ci/run` |
+
+## Stereo disparity engine
+
+`sgof_sgm_top` is a companion block, usable without the optical-flow
+engine: a semi-global-matching stereo engine for a rectified pair of 8-bit
+frames up to MAX_WIDTH pixels wide (320 to 1920, default 1280) with 32 to
+MAX_DISP disparities (64 or 128, default 128). It forms the 7x7 census of
+both frames, 16 Hamming costs per clock, four aggregation paths (left,
+top-left, top, top-right) and their sum, and selects the disparity with a
+1/16 px parabola offset and a left-right check. Rows run in pairs, the odd
+row 8 pixels behind the even row, so every intermediate term stays on chip
+and a job reads each frame once and writes the 16-bit map once. It has its
+own APB4 registers, 128-bit AXI4 manager and interrupt, with the ports of
+the flow engine, and shares only library modules and the DMA channel
+modules with it. Its documents are the stereo engine interface datasheet,
+algorithm, microarchitecture, verification plan and design review in
+`doc/sgm_*.rst`, and its register header is `sw/sgof_sgm_regs.h`.
+
+```
+   APB4 --> sgof_sgm_regs --job--> sgof_sgm_seq --commands--> sgof_sgm_dma <--> AXI4
+            queue, FIFO, irq        check, drain                 2 read, 2 write
+                                         | start, flush          |            ^
+                                         v                       | bytes      | words
+            sgof_sgm_census --> sgof_sgm_cost --> sgof_sgm_agg --> sgof_sgm_select
+            line buffers,       16 Hamming        4 paths, path    minima, divider,
+            census, head        distances         RAMs, skew, S    right disparity
+```
+
+The features below are built, wired into `sgof_sgm_top` and exercised by
+the top-level tests.
+
+| Feature | State |
+|---|---|
+| Bit-exact algorithm (stereo engine algorithm), result independent of MAX_WIDTH, MAX_DISP, latency and back-pressure | built, every map word matched with the model |
+| NDISP 32 to MAX_DISP in steps of 16 at a pixel-pair period of 2 NDISP/16 clocks, with single-port path RAMs whose writes wait for free clocks | built |
+| Subpixel offset from a pipelined shift-subtract divider, right disparity, left-right check with LR_MAX 0 to 3 | built |
+| DMA from the flow engine's channel modules: two 2-D read and two 2-D write channels, eight reads and eight writes outstanding, window check on every burst | built |
+| Four-entry descriptor queue, shadow copy, five-entry completion FIFO, interrupts, push refusal, abort that empties the queue, failed jobs that let the queue go on | built |
+| Builds MAX_WIDTH 320, 640, 1280 and 1920 with MAX_DISP 64 and 128 | linted and elaborated; jobs run on 320/64, 640/64, 1280/128 and 1920/128 |
+
+The stereo engine's figures are listed below. Each names the make target
+that measured it.
+
+| Figure | Target | Measured | Met | Make target |
+|---|---|---|---|---|
+| Cycles per frame pair, 1280x800, NDISP 128, 100-cycle read latency, default build | 8.5 M | 8,198,866 on each of the four fixed scenes | yes | `make perf` (perf_sgm_*_ndisp_128) |
+| Same, NDISP 64 | 4.3 M | 4,102,738 on each of the four fixed scenes | yes | `make perf` (perf_sgm_*_ndisp_64) |
+| DRAM bytes per pixel, counted by the memory model, same runs | 4.2 | 4.000 | yes | `make perf` |
+| Non-occluded pixels marked valid, fixed scenes at 1280x800, NDISP 64 and 128 | at least 90 % | 98.55 to 99.97 % | yes | `make test` (sgm_quality_1280) |
+| Valid non-occluded pixels more than 1 px from the truth, same | at most 5 % | 0.00 to 1.47 % | yes | `make test` (sgm_quality_1280) |
+| Mean absolute error of valid non-occluded pixels, same | at most 0.35 px | 0.128 to 0.233 px | yes | `make test` (sgm_quality_1280) |
+| Same three figures at 320x200, NDISP 64 | as above | box scene 0.412 px mean error, others met | no (known issues) | `make test` (sgm_quality_320) |
+| Cells, RAM macros and macro outline area, default build 1280/128 | | 364,940 cells, 732 macros, 199,130 um2 | | `make synth` |
+| Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +664.5 ps, no endpoint under 208 ps | yes | `make synth` |
+
+The quality figures are those of the bit-exact model, and the engine's map
+matches the model word for word on the same scenes at 320x200 (`make test`)
+and at 1280x800 (`make perf`, whose eight runs took 431 to 1,180 s each with
+the models built without C++ optimization). The cycle counts are the same on
+every scene, because the engine never waits on its data: 8,192,128 and
+4,096,064 of them are the steps of section 7 of the interface datasheet, and
+the rest is the read of the first rows and the pipeline depth. The synthesis figures come from the stereo
+step of `make synth` run alone on the current stereo RTL; no stereo build has
+been placed or routed.
 
 ## Known issues
 
@@ -141,7 +220,11 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened (`+quiet_slack`) in one set of runs outside CI, the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. By the microarchitecture (section 4) the last burst after a failing R beat starts at the latest in the fourth cycle after it, one cycle inside the five, which is the case the two tests at a bus latency of 1 reach. The margin figures come from that one set of runs and are not a CI check. |
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
 | Assembled-design timing | The full run of `make top_sta` needs the routed netlist and parasitics of every unit, so it has not been made. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). A mixed run (`make top_sta TOP_STA_STAGE=mixed`) with the three routed units (router, pyramid unit, rest of the iteration unit) and the synthesized netlists of the rest gives, between two routed units, setup of at least +1,338.7 ps at WC and +1,670.3 ps at BC and hold of at least +80.0 ps at WC and +9.3 ps at BC. The run models the chip clock tree as balanced to the flop from which each unit takes its port delays (microarchitecture, section 7.2). Before that model it took the clock to every unit at the same time and gave -16.2 ps of hold at BC from the router into the pyramid unit, whose tree is deeper. Paths into or out of a synthesized unit miss hold by up to 2.4 ps at BC, because those netlists have no hold repair, and are not a layout result. A second mixed run with the sequencer, the DMA unit and the iteration stage routed gives, between the sequencer and the DMA unit, hold of at least +98.7 ps at WC and +17.8 ps at BC and setup of at least +1,148.4 ps at WC and +1,583.6 ps at BC. A third mixed run with the passing layouts of the DMA and warp units routed gives, between those two units, hold of at least +112.4 ps at WC and +25.4 ps at BC and setup of at least +1,276.4 ps at WC and +1,637.2 ps at BC; its paths into or out of a synthesized unit miss hold by up to 2.35 ps at BC, for the reason above. The routed netlists of the other units were not kept, so the three mixed runs cover different routed units, and no run has had every unit routed. |
-| Release 1.0 | Not tagged, because `make pnr` does not pass for every unit of the reduced build: the gradient unit misses hold at BC by 1.66 ps and the iteration stage by 0.73 ps, each after its two layouts (Layout, below). Every other unit of the reduced build passes. |
-| Layout | `make pnr` passes on the current RTL and constraint file for the pyramid unit, the router, the rest of the iteration unit, the register unit, the sequencer, the DMA unit and the warp unit (microarchitecture, section 7.4). The gradient unit fails: after its second finished layout it misses hold at BC by 1.66 ps (TNS -2.82 ps) on one path into a line RAM macro, whose clock pin gets the clock later than the flop that feeds it. That is its best figure; the earlier layout on a separate macro clock tree missed by 3.5 ps. After these two layouts no third was made; the fixes left are a flop beside the macro for its inputs or a tree that balances the macro pins against their feeding flops. The iteration stage fails: its second layout misses hold at BC by 0.73 ps (TNS -0.73 ps) on one path into a row RAM macro, its best figure. Its first layout missed by 2.69 ps because extraction after detailed routing took 7.7 ps from the 5 ps margin of the hold repair; with a 15 ps margin, the extraction took 15.7 ps from the worst path of the second. No third layout was made; a hold repair on the extracted parasitics after detailed routing is the fix left. The DMA unit passes on its second layout (WC +488.2/+29.8 ps, BC +656.2/+3.3 ps setup/hold), after its first missed hold at BC by 13.76 ps into a register-file macro whose clock pin hung from a sixth-level clock buffer through a long wire; the second used clock sink clusters of at most 10 sinks within 20 um and a 10 ps hold margin, in a block of the flow configuration that only the DMA and warp units read. Its detailed routing peaked at 20.6 GB with six threads, so it fits the build machine alone and is not split. The warp unit passes on its first layout of the current RTL (WC +404.7/+27.5 ps, BC +1018.7/+2.0 ps setup/hold), made with the same block; its detailed routing peaked at 18.7 GB with seven threads, so it cannot run beside other layouts on the 23 GB build machine. That block was not tried on the gradient unit or the iteration stage, which had already had their two layouts. Nine of the warp unit's 58 macro clock pins still hang from tree buffers up to 56.4 um away (microarchitecture, section 7.4); its layout passes, but those pins keep the estimate error that caused the DMA unit's first miss. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| Layout | `make pnr` passes on the current RTL and constraint file for all nine units of the reduced build (microarchitecture, section 7.4). The gradient unit and the iteration stage missed hold at BC into a line RAM macro after two layouts each with the earlier settings, and again with the clock sink clusters and 10 ps margin of the DMA and warp units (by 2.50 and 1.76 ps), because the extraction after detailed routing took more than the margin from paths that met it on the estimates. Their second layouts with those settings repair hold once more after detailed routing, on the extracted parasitics, and pass (BC hold +4.67 and +5.06 ps). The pyramid unit, laid out again after its level-height fix, missed by 4.57 ps and passes with the same repair, at +0.02 ps, with no margin to spare. The repair runs in a block of the flow configuration that only these three units read; the DMA and warp units pass without it and were not laid out again, so no single setting has been shown to serve every unit with macros. The repair routes the touched nets with a second pass of the detailed router in the same session, which took 12 to 26 min per unit. The three layouts were routed from the placement and global routing of their first layouts of this configuration. DMA unit: WC +488.2/+29.8 ps, BC +656.2/+3.3 ps, 20.6 GB in detailed routing with six threads. Warp unit: WC +404.7/+27.5 ps, BC +1018.7/+2.0 ps, 18.7 GB with seven threads; nine of its 58 macro clock pins hang from tree buffers up to 56.4 um away. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| Stereo quality at 320x200 | `sgm_quality_320` measures the three quality figures of the bit-exact model on the four fixed scenes at 320x200 with NDISP 64, below the 1280x800 at which the targets are set. The box scene misses the mean-error figure (0.412 px against 0.35 px), because the left and upper paths carry the background's disparity up to six rows into the top of the box and the box's up to seven rows into the background below it. The test is listed in `dv/known_issues.txt`. Every scene meets all three targets at 1280x800 (`sgm_quality_1280`). |
+| Stereo window errors | A valid descriptor gives every stream a window that holds all of its rows, so no top-level test reaches WINDOW_ERROR. The window check of the channels is tested in the stereo DMA unit's tests (`sgm_window_error`) and by the flow engine's tests of the same channel modules. |
+| Stereo requests that meet | Abort and an error in one cycle, a push in the cycle a job starts with the queue full, a write-one-to-clear of IRQ_STATUS in the cycle its cause is set, and a pop with a new record are tested in the control unit tests against a stand-in of the DMA unit (`sgm_abort_sweep`, `sgm_push_at_start_sweep`, `sgm_irq`, `sgm_cpl_full`), not at the top level. Reset is tested at the top level during reads and during writes and in the first cycle after it, not in every APB cycle of a transfer. |
+| Stereo storage bounds | The aggregator's staging FIFOs hold 2G-1 = 15 words, of which at most 7 were seen, and the select unit's stores are sized for at least two groups per pixel and a drain of one word per clock. Assertions check both in every simulation, and no proof bounds them. |
+| Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
 | CI time | The last `.ci/run`, on a clean clone with an empty HOME of commit 5534068 (after which only the documents changed), passed in 26.0 min on the 8-core build machine, beside a `make gate` run for its first 14 min and no layout: lint 30 s, elab 50 s, test 847 s (366 passed, 0 failed; 42 model builds of 2,634 s and 366 runs of 3,203 s summed over eight workers), coverage 10 s (31 passed; lines 98.97 %, branch arms 99.09 %), formal 315 s (13 passed) and mutants 289 s (30 passed). Lint, elab and test took 15.5 min and miss their ten-minute aim. Coverage, formal and mutants took 10.2 min together, inside their half-hour aim on this machine. An earlier run on the same RTL and testbench, pinned to two cores (`taskset`, so `nproc` gave 2) while unit layouts ran on the other six, passed in 50.5 min: lint 24 s, elab 53 s, test 1,859 s (366 passed), coverage 11 s, formal 382 s and mutants 700 s, inside the two hours allowed on a 2-core machine. |
 
