@@ -27,7 +27,7 @@ SGM_BUILDS := 1280:128 320:64 640:64 1920:128
 # casts mark every width change at a parameterized boundary.
 SLANG_WAIVERS := -Wno-case-redundant-default -Wno-useless-cast
 
-.PHONY: all lint test perf elab coverage mutants formal synth pnr top_sta gate format clean
+.PHONY: all lint test perf elab coverage mutants formal formal_long synth pnr top_sta gate format clean
 
 all: lint test elab
 
@@ -104,7 +104,11 @@ mutants:
 # Formal
 # -----------------------------------------------------------------------------
 formal:
-	$(PYTHON) dv/formal/run_formal.py -j 2
+	$(PYTHON) dv/formal/run_formal.py -j $(JOBS)
+
+# The long stereo covers as well, outside CI
+formal_long:
+	$(PYTHON) dv/formal/run_formal.py -j $(JOBS) --long
 
 # -----------------------------------------------------------------------------
 # Synthesis and layout

@@ -1024,3 +1024,377 @@ closed.
   stereo engine.
 * No planted faults were run against these tests, so their power to catch a
   wrong design rests on reasoning alone.
+
+6 Formal proofs
+===============
+
+6.1 Build and harness
+---------------------
+
+The proofs run SymbiYosys on a formal-only build below the product range,
+with MAX_WIDTH 32 and MAX_DISP 32. Every job of the proofs has a width of 32
+and NDISP 32 (G = 2), and its height is 8 or 9, chosen freely at each start.
+At MAX_DISP 32 the staging buffer of each path RAM and skew buffer holds
+three words. The two harnesses, ``sgof_sgm_agg_formal_top`` and
+``sgof_sgm_select_formal_top``, apply reset in the first cycle and drive the
+unit from ``sgof_sgm_formal_head``, which produces the slot schedule of the
+Stereo Engine Microarchitecture, section 2.1. Step s carries A pixel s and B
+pixel s - K, each half as G slots in consecutive clocks, and an idle clock
+may fall only between two steps. The inputs and their assumptions are listed
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Input
+     - Assumption
+   * - ``ctl.start``
+     - only while the head is idle, never together with ``ctl.flush``, and
+       only once the last slot is 8 clocks (aggregator) or 80 clocks (select
+       unit, 2 NDISP + 16) old, as the sequencer starts a job only after its
+       last word
+   * - ``ctl.flush``
+     - free, ends the job of the head
+   * - idle clocks
+     - free between steps
+   * - costs, sums, P1, P2, LR_EN, LR_MAX
+     - free
+   * - watched reader
+     - one per RAM, picked freely at each start among the reads the job
+       makes (section 6.3)
+
+6.2 Abstractions
+----------------
+
+The proofs run on a reduced model. The abstractions and what each leaves out
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Abstraction
+     - Left out
+   * - The read and write data of every RAM of the aggregator are free
+       values (cut points), and so are the read data of the left result RAM,
+       the right banks and the minima RAM of the select unit.
+     - The path terms, minima, sums and output words. No property depends
+       on a data value, so the cuts only add behaviours. The values are
+       compared with the bit-exact model by the unit tests.
+   * - The RAM access of a path RAM or skew buffer is taken at the request
+       of ``sgof_sgm_agg_port`` and registered by the checker, as the port
+       registers it.
+     - The part registers, part select and RAM wrappers inside the port.
+   * - One width (32), one NDISP (32) and MAX_DISP 32.
+     - Other G, other widths and the deeper staging buffers of larger
+       MAX_DISP. These run in simulation only (section 6.6).
+   * - The select unit is fed by the head directly.
+     - The aggregator and select chain as one model.
+
+6.3 Properties
+--------------
+
+Each property is a checker with counters and one-expression immediate
+assertions for Yosys, and a second checker with the same property as
+concurrent SVA, bound in simulation. The checkers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Checker
+     - Tool
+     - Property
+   * - ``sgof_sgm_agg_ram_prop``, one per path RAM and skew buffer
+     - SymbiYosys
+     - Row A reads from each path RAM exactly the words that the B row above
+       wrote, and row B reads from each skew buffer exactly the words that
+       the A row above wrote.
+   * - ``sgof_sgm_select_order_prop``, one per write stream
+     - SymbiYosys
+     - Every pixel of every row leaves its write stream exactly once, in
+       raster order.
+   * - ``sgof_sgm_agg_ram_sva``, bound to ``sgof_sgm_agg_upper``
+     - Verilator
+     - the RAM property, on every read of every path
+   * - ``sgof_sgm_select_order_sva``, bound to ``sgof_sgm_select``
+     - Verilator
+     - the order property, on every word of both streams
+
+The RAM checker follows one watched reader slot per job (a pixel and a
+group). Its writer is the slot of the row above at x - 1, x or x + 1, as the
+path takes it, and the same group. For a reader at pixel number n of its
+row kind and a path offset o, the writer is B pixel number n + o - W in the
+path RAM and A pixel number n + o in the skew buffer. The checker keeps a
+queue of the slots whose words are staged, fed by the slots of its own copy
+of the pipeline, and tags each RAM write with the head of that queue. It
+asserts the rules below.
+
+* A RAM read happens exactly when the slot at StageIn is of the reading row
+  and its neighbour q is inside the frame, and not for the top row.
+* A word is staged exactly when a non-first group of the writing row
+  reaches StageWord or its last group reaches the last stage (group 0 with
+  the pixel minimum), never both in one clock, and never into a full
+  staging buffer. Every RAM write has a staged word.
+* The watched read finds the writer's word at the address where it was
+  written, and no other word was written there in between.
+
+The simulation checker tags every word with the job, row pair, x and group
+of its slot and compares every read with the tag that the row above must
+have left. It fails unless it has checked path RAM reads past the second row
+pair and skew buffer reads past the first.
+
+The order checker counts, per row kind, the pixels that enter the unit, the
+left results stored, the words read out and the words written. It asserts
+that the left result of pixel j is stored 11 clocks after the pixel's last
+slot enters, in entry j mod MAX_DISP with sequence number j, that word j
+reads entry j only after that store and before pixel j + MAX_DISP replaces
+it, that each word leaves 4 clocks after its read, that no stream has more
+words than pixels, and that every word is out 80 clocks after the job's last
+slot. Word j therefore carries pixel j of its row kind, which is x = j mod W
+of row 2 (j div W) + kind. The simulation checker asserts the same with the
+job end taken at the next start, and the testbench in addition compares each
+word with a value that names its pixel (section 6.6).
+
+6.4 Induction
+-------------
+
+All three proofs are k-induction (``smtbmc yices``, ``mode prove``), at
+depth 12 for the aggregator and 20 for the select unit. The properties alone
+are not inductive, because the watched words and counters persist across a
+row. The helper assertions below close the induction. They are proven in the
+same tasks as the properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Checker
+     - Helper assertions
+   * - ``sgof_sgm_formal_head``
+     - The head is idle at step 0 or at the last step, never inside a step
+       while idle, and its step and phase are in range.
+   * - ``sgof_sgm_agg_formal_top``
+     - The valid bits, slot tags and skew pixel numbers of the aggregator
+       pipeline match the slots the head sent, the A and B pixel counters
+       match the pixels sent, the staging FIFO pointers agree with its
+       count, and every latched watched reader is a read the job makes.
+   * - ``sgof_sgm_agg_ram_prop``
+     - Each pipeline slot has the slot number that its stage implies and was
+       sent no more clocks ago than its stage allows. The checker queue holds as many words as the staging FIFO
+       plus a write under way, in staging order, each of a legal group,
+       already staged, staged at most 9 clocks ago (three words, each
+       written within G + 1 clocks) and with the address of the RAM layout
+       (x G_max + g in the path RAM, (pixel mod 2K) G_max + g in the skew
+       buffer). The writer's word has landed exactly when it has been
+       staged and has left the queue, and the address it landed at is that
+       of the layout. A word over the writer's word can only follow the
+       watched read.
+   * - ``sgof_sgm_select_order_prop``
+     - The unit's own pixel, store and emit counters equal the checker's.
+       The pixels and words in flight account for the difference of the
+       counts. The final right pixel counter equals its value from the
+       Stereo Engine Microarchitecture, section 4 (the whole row after its
+       last pixel, x - NDISP + 1 after pixel x). Words left to go after the
+       job are at most the clocks left to the 80-clock bound, and the words
+       that are final but not yet out leave room for the stores that follow
+       (``final - emitted + (2G - 1) (stored - final) <= MAX_DISP`` while
+       stores lead).
+
+The cover tasks show that the assumptions leave the checked events
+reachable. They run without idle clocks or flushes, which keeps the deep
+traces cheap. ``sgm_read_cover`` reaches a watched read and a later write
+over the watched word for all six RAMs, and a row-pair transition.
+``sgm_job_cover`` reaches the end of a job of height 8 and of height 9
+without the RAM checkers, whose assumptions it does not change.
+``sgm_select_cover`` reaches the last word of the first even row and of the
+first odd row, and a row-pair transition.
+
+6.5 Results
+-----------
+
+The tasks are listed below with the results and run times of single runs of
+``sby -f <file> <task>`` on the shared 8-core machine, one or two tasks at a
+time. ``make formal`` runs every task but ``sgm_read_cover`` and
+``sgm_select_cover``, which take 20 to 40 minutes each and run only in
+``make formal_long``, outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 28 12 20
+
+   * - Task
+     - File
+     - Mode
+     - Result
+     - Run time
+   * - ``sgm_line_prove``
+     - ``sgof_sgm_agg.sby``
+     - k-induction, depth 12
+     - PASS
+     - 646 s
+   * - ``sgm_skew_prove``
+     - ``sgof_sgm_agg.sby``
+     - k-induction, depth 12
+     - PASS
+     - 237 s
+   * - ``sgm_read_cover``
+     - ``sgof_sgm_agg.sby``
+     - cover, depth 180
+     - PASS
+     - 1164 s
+   * - ``sgm_job_cover``
+     - ``sgof_sgm_agg.sby``
+     - cover, depth 650
+     - PASS
+     - 911 s
+   * - ``sgm_order_prove``
+     - ``sgof_sgm_select.sby``
+     - k-induction, depth 20
+     - PASS
+     - 24 s
+   * - ``sgm_select_cover``
+     - ``sgof_sgm_select.sby``
+     - cover, depth 230
+     - PASS
+     - 2316 s
+
+6.6 Simulation of the properties
+--------------------------------
+
+``dv/sgm/formal/tests.txt`` runs ``sgof_sgm_formal_tb``, which drives the
+aggregator and the select unit from one slot schedule with random idle
+clocks between steps, with the two SVA checkers and the unit checkers bound.
+The aggregator gets random costs. The select unit gets sums whose minimum
+lies at ``min(x, (3x + 5y) mod NDISP)`` and rises by 20 per disparity, with
+the left-right check off, so that every word is 16 times that disparity.
+The value moves by 3 from one pixel to the next and by 10 from one row of a
+kind to the next, so a word out of place shows a wrong value except where
+the values repeat. The testbench compares every word with that value in
+stream order and counts the words of each job. The tests cover the proof
+build and the MAX_WIDTH 320 builds at MAX_DISP 64 and 128, NDISP 32 to 128,
+widths 32 to 320, heights 8 to 11, up to three jobs back to back and a job
+cut short by a flush. The helper assertions of section 6.4 are not run in
+simulation.
+
+6.7 Planted faults
+------------------
+
+The faults below are deliberate test bugs. ``run_faults.py`` applies each to
+a copy of ``rtl/`` outside the repository and runs the named proof task on
+the copy, either as a bounded check from reset on jobs without idle clocks,
+which gives a trace, or with the task's own induction. A fault counts as
+caught only when the run ends FAIL (bounded) or FAIL or UNKNOWN (induction)
+and names a failed assertion. The faults and the first failing assertions
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 20 30
+
+   * - Fault
+     - Change (deliberate test bug)
+     - Run
+     - First failing assertion
+   * - ``skew_read_side``
+     - skew buffer read at pixel number minus the offset, so the diagonal
+       paths swap neighbours
+     - ``sgm_skew_prove``, bounded to depth 48, FAIL (103 s)
+     - the watched read of ``sgof_sgm_agg_ram_prop`` at step 38
+   * - ``skew_first_word``
+     - row A's group-0 word staged at the pixel number of StageWord
+       instead of the last stage
+     - ``sgm_skew_prove``, bounded to depth 96, FAIL (166 s)
+     - the staged address helper of ``sgof_sgm_agg_ram_prop`` at step 45
+   * - ``line_read_offset``
+     - path RAM read at x instead of x plus the path offset
+     - ``sgm_line_prove`` by induction, UNKNOWN (16 s)
+     - the watched read of ``sgof_sgm_agg_ram_prop``, in the induction step
+   * - ``line_first_word``
+     - row B's group-0 word staged at the x of StageWord instead of the
+       last stage
+     - ``sgm_line_prove``, bounded to depth 72, FAIL (83 s)
+     - the staged address helper of ``sgof_sgm_agg_ram_prop`` at step 47
+   * - ``emit_read_next``
+     - a word reads the left result entry after its own
+     - ``sgm_order_prove`` by induction, UNKNOWN (3 s)
+     - the read entry assertion of ``sgof_sgm_select_order_prop``, in the
+       induction step
+
+The run times are those printed by ``run_faults.py``. The path RAM read
+fault first shows at the reads of the second row pair, about 130 clocks into
+a job. A bounded check of ``line_read_offset`` to depth 150 had reached step
+90 after 670 s and was stopped, so the fault is run by induction, which
+gives no trace from reset. The two staging faults are caught by a helper
+assertion before any read of a wrong word.
+
+The five faulty copies were also simulated once, each with
+``sgof_sgm_formal_tb`` built by hand from the copy at MAX_WIDTH 320 and
+MAX_DISP 64, for one 97x9 job at NDISP 32 without idle clocks. Each run
+stopped at a failed SVA assertion: ``a_skew_read_writer`` for the two skew
+buffer faults, ``a_line_read_writer`` for the two path RAM faults and
+``a_emit_entry`` for the select fault. These runs are not part of any script.
+
+One more fault was run once and is not in the script because it was not
+caught. With the stored-count term removed from the emit condition of
+``sgof_sgm_select_row`` (a word leaves once its right pixel is final), a
+bounded check of ``sgm_order_prove`` reached depth 144 without a failure in
+12.5 min and was stopped. At this geometry the term never decides, because
+the last left result of a row is stored 6 clocks after the row becomes final,
+while the 31 words before it take at least 31 clocks to leave. It was not
+run at other geometries.
+
+6.8 Known weaknesses
+--------------------
+
+* The proofs cover one job geometry (W = NDISP = 32, G = 2) on a build below
+  the product range. At W = NDISP the final right pixels only move at row
+  ends, so the mid-row case of the select unit (pixel x - NDISP + 1 final
+  after pixel x) never occurs in the proofs. Larger G, wider jobs and deeper
+  staging buffers run in simulation only.
+* The RAM property is checked at the port request. A fault in the part
+  select, the part registers or the RAM wrappers of ``sgof_sgm_agg_port``
+  is outside the proof, and the simulation checker takes the same request
+  signals.
+* The proofs check addresses, enables and order, not data. A word that
+  reaches the right address with wrong contents is found only by the unit
+  tests against the model.
+* The order proof ends at the output register of each stream. The path of
+  the left result from its RAM read to the output word is checked only by
+  the simulation testbench.
+* The covers run without idle clocks or flushes.
+* No cover of the select harness reaches the end of a job, so the
+  completion assertion (every word out 80 clocks after the last slot) is
+  not shown to apply in a reachable state by that harness. A cover of that
+  state needs a depth of about 630 and was stopped at step 260 after 8 min.
+  The same head reaches the end of a job in ``sgm_job_cover``.
+* The cover tasks are too slow for the CI budget (``sgm_select_cover``
+  2316 s, ``sgm_read_cover`` 1164 s and ``sgm_job_cover`` 911 s), and
+  ``sgm_line_prove`` at 646 s is more than a few minutes.
+
+7 Mutants
+=========
+
+The stereo engine's 30 one-line faults are deliberate test bugs, each
+applied only to a copy of the RTL. They were drawn with the project's
+drawing script from the random source ``sungrebe-sgm-mutants`` into their own
+table, 15 in control logic (DMA unit 7, register unit 4, sequencer 4) and 15
+in the datapath (aggregator 7, census unit 5, select unit 3, cost unit none),
+and the table was committed before any run. ``make mutants`` runs each row
+against the tests of its unit, its own test first: the control unit tests
+for the register unit and the sequencer, the unit tests of the DMA unit, the
+aggregator and the select unit, and the top-level list for the census and
+cost units.
+
+In the first run 24 rows were killed and 6 survived. Five survivors are
+equivalent and are proved so by eqy (S03 and S17, an extra loop turn that
+writes past the end of an array; S16, a minimum that picks the other of two
+equal operands; S22 and S24, a function result widened by zero bits that
+every caller drops). The sixth, S27, narrows the census unit's height
+register to 11 bits, which only matters when rows arrive later than a pair
+needs them in a frame of more than 2,047 rows. ``sgm_max_height_4095_slow``,
+a 32x4095 job at a read latency of 600 cycles with random ready, was added
+for it and kills it (the census checker's ``a_left_write_free_slot`` fires).
+The test column of each row names the test that killed it in that run. No
+row is waived.

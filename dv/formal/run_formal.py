@@ -2,11 +2,12 @@
 # =============================================================================
 # run_formal.py : run the proofs and property simulations
 # =============================================================================
-"""Runs every task of the .sby files below and the simulation list tests.txt.
+"""Runs every task of the .sby files below and the simulation lists.
 
 A proof or cover task passes only when SymbiYosys ends with PASS. FAIL,
 UNKNOWN (an induction that did not close), ERROR, a time-out or a missing
-status counts as a failure.
+status counts as a failure. The long stereo covers run only with --long, and
+a run without it names them as not run.
 """
 
 import argparse
@@ -21,8 +22,12 @@ import time
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parent.parent
 BUILD = pathlib.Path(os.environ.get("SGOF_BUILD", ROOT / "build")).resolve() / "formal"
-SBY_FILES = [HERE / "sgof_iter.sby", HERE / "sgof_warp_cache.sby"]
-SIM_LIST = HERE / "tests.txt"
+SBY_FILES = [HERE / "sgof_iter.sby", HERE / "sgof_warp_cache.sby", ROOT / "dv/sgm/formal/sgof_sgm_agg.sby",
+             ROOT / "dv/sgm/formal/sgof_sgm_select.sby"]
+SIM_LISTS = [HERE / "tests.txt", ROOT / "dv/sgm/formal/tests.txt"]
+
+# Covers of 20 to 40 minutes each, kept out of CI for its run time
+LONG_TASKS = {"sgm_read_cover", "sgm_select_cover"}
 
 
 def sby_tasks():
@@ -51,7 +56,7 @@ def prove(sby_file, task, timeout):
     start = time.time()
     cmd = ["sby", "-f", "-d", str(workdir), sby_file.name, task]
     try:
-        result = subprocess.run(cmd, cwd=HERE, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+        result = subprocess.run(cmd, cwd=sby_file.parent, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                 timeout=timeout)
         output = result.stdout
     except subprocess.TimeoutExpired as expired:
@@ -67,7 +72,8 @@ def prove(sby_file, task, timeout):
 
 
 def simulate(jobs):
-    cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "-j", str(jobs), "--label", "formal-sim", str(SIM_LIST)]
+    cmd = [sys.executable, str(ROOT / "dv/run_tests.py"), "-j", str(jobs), "--label", "formal-sim"]
+    cmd += [str(path) for path in SIM_LISTS]
     result = subprocess.run(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
     print(result.stdout, end="", flush=True)
     found = re.findall(r"^formal-sim: (\d+) passed, (\d+) failed$", result.stdout, re.MULTILINE)
@@ -84,6 +90,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600)
     parser.add_argument("--no-sim", action="store_true")
+    parser.add_argument("--long", action="store_true", help="also run the long stereo covers")
     args = parser.parse_args()
 
     passed, failed = 0, 0
@@ -97,6 +104,10 @@ def main():
 
     # Proofs
     tasks = sby_tasks()
+    if not args.long:
+        skipped = sorted(task for _, task in tasks if task in LONG_TASKS)
+        tasks = [(sby_file, task) for sby_file, task in tasks if task not in LONG_TASKS]
+        print(f"formal: not run here, for run time: {', '.join(skipped)}")
     BUILD.mkdir(parents=True, exist_ok=True)
     with futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = [pool.submit(prove, sby_file, task, args.timeout) for sby_file, task in tasks]
