@@ -72,9 +72,9 @@ flow scripts for ASAP7 in `FLOW_HOME`.
 | `make lint` | Verilator -Wall and slang on the four shipped builds (1280/8/3, 320/2/1, 1920/4/4, 320/4/2) and the four stereo builds (MAX_WIDTH/MAX_DISP 1280/128, 320/64, 640/64, 1920/128); waivers with reasons are in `rtl/lint/waivers.vlt` and the Makefile |
 | `make elab` | Yosys elaboration of the eight builds: no latch, loop, undriven or multiply driven net |
 | `make test` | model self-checks and accuracy, every unit testbench and the top-level tests of both engines, each from a random initial state seeded by its name |
-| `make coverage` | line and branch-arm coverage of the shipped RTL over the `make test` simulations, thresholds of 90 %, and the cover points |
-| `make formal` | SymbiYosys proofs and their simulation twins |
-| `make mutants` | the mutant table, each fault on its own copy against its test, and the eqy equivalence proofs |
+| `make coverage` | line and branch-arm coverage of the shipped RTL of each engine over its `make test` simulations, thresholds of 90 %, and the cover points |
+| `make formal` | SymbiYosys proofs of both engines and their simulation twins; `make formal_long` adds the two long stereo covers |
+| `make mutants` | the mutant tables of both engines, each fault on its own copy against its test, and the eqy equivalence proofs |
 | `make perf` | the 1280x800 target tests of both engines, the warp unit on the rough scenes and the motion range |
 | `make synth` | synthesis of the default build (1280/8/3) and of the stereo default build (1280/128), and slow-corner timing of each netlist |
 | `make pnr` | the stock OpenROAD flow on the reduced build (320/2/3), unit by unit behind wrappers that only flatten the interface ports, because the build synthesizes to about 218,000 cells, far past 40,000; the iteration unit is laid out as one stage (`iter_stage`, instantiated NUM_STAGES times) and the rest of the unit (`iter_rest`); then `make gate` |
@@ -191,6 +191,9 @@ that measured it.
 | Same three figures at 320x200, NDISP 64 | as above | box scene 0.412 px mean error, others met | no (known issues) | `make test` (sgm_quality_320) |
 | Cells, RAM macros and macro outline area, default build 1280/128 | | 364,940 cells, 732 macros, 199,130 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +664.5 ps, no endpoint under 208 ps | yes | `make synth` |
+| Proofs on a formal-only build below the product range (32 wide, NDISP 32, heights 8 and 9): row A reads from each path RAM the words the B row above wrote, row B reads from each skew buffer the words row A wrote, every pixel leaves its write stream once in raster order | | k-induction at depths 12 and 20, all pass; a cover reaches the end of a job | yes | `make formal` |
+| Mutants: 30 one-line faults in the stereo table | | 25 killed, 5 proved equivalent by eqy, none waived | yes | `make mutants` |
+| Line and branch-arm coverage of the stereo RTL over the stereo simulations | 90 % | 99.33 % (593 of 597) and 99.30 % (707 of 712) | yes | `make coverage` |
 
 The quality figures are those of the bit-exact model, and the engine's map
 matches the model word for word on the same scenes at 320x200 (`make test`)
@@ -226,5 +229,6 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Stereo requests that meet | Abort and an error in one cycle, a push in the cycle a job starts with the queue full, a write-one-to-clear of IRQ_STATUS in the cycle its cause is set, and a pop with a new record are tested in the control unit tests against a stand-in of the DMA unit (`sgm_abort_sweep`, `sgm_push_at_start_sweep`, `sgm_irq`, `sgm_cpl_full`), not at the top level. Reset is tested at the top level during reads and during writes and in the first cycle after it, not in every APB cycle of a transfer. |
 | Stereo storage bounds | The aggregator's staging FIFOs hold 2G-1 = 15 words, of which at most 7 were seen, and the select unit's stores are sized for at least two groups per pixel and a drain of one word per clock. Assertions check both in every simulation, and no proof bounds them. |
 | Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
+| Stereo formal scope | The stereo proofs cover one geometry (32 wide, NDISP 32, so two groups a pixel) with data cut to free values, and check addresses, enables and order, not data. The covers `sgm_read_cover` and `sgm_select_cover` take 20 and 40 minutes and run only in `make formal_long`, outside CI; the select harness's cover does not reach the end of a job, which only `sgm_job_cover` of the aggregator harness shows. Larger groups, widths and staging depths are checked in simulation only. |
 | CI time | The last `.ci/run`, on a clean clone with an empty HOME of commit 5534068 (after which only the documents changed), passed in 26.0 min on the 8-core build machine, beside a `make gate` run for its first 14 min and no layout: lint 30 s, elab 50 s, test 847 s (366 passed, 0 failed; 42 model builds of 2,634 s and 366 runs of 3,203 s summed over eight workers), coverage 10 s (31 passed; lines 98.97 %, branch arms 99.09 %), formal 315 s (13 passed) and mutants 289 s (30 passed). Lint, elab and test took 15.5 min and miss their ten-minute aim. Coverage, formal and mutants took 10.2 min together, inside their half-hour aim on this machine. An earlier run on the same RTL and testbench, pinned to two cores (`taskset`, so `nproc` gave 2) while unit layouts ran on the other six, passed in 50.5 min: lint 24 s, elab 53 s, test 1,859 s (366 passed), coverage 11 s, formal 382 s and mutants 700 s, inside the two hours allowed on a 2-core machine. |
 
