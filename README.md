@@ -136,7 +136,7 @@ it.
 |---|---|---|
 | Unit layouts of the reduced build (320/2/3), all nine units | routed, no DRC violation, power grid connected, no negative slack at WC or BC; least BC hold slack +0.02 ps (pyramid unit), least WC setup slack +404.7 ps (warp unit); figures per unit in the microarchitecture, section 7.4 | `make pnr` |
 | Gate-level job on the synthesized 320/2/1 netlist, started from X in Icarus | DONE after 480 cycles, 1,024 flow bytes match the model, every control output known after reset (on the release RTL, 10 min) | `make gate` |
-| CI on a clean clone of the release commit with an empty HOME | RELEASE_CI | `.ci/run` |
+| CI on a clean clone with an empty HOME | passed on f9e389d in 31 min on the 8-core build machine: lint 20 s, elab 58 s, test 527 s (520 passed, 0 failed, one listed known issue), coverage 10 s, formal 887 s (24 passed), mutants 325 s (30 and 30 passed); after that commit only the documents changed | `.ci/run` |
 
 ## Stereo disparity engine
 
@@ -230,5 +230,6 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Stereo storage bounds | The aggregator's staging FIFOs hold 2G-1 = 15 words, of which at most 7 were seen, and the select unit's stores are sized for at least two groups per pixel and a drain of one word per clock. Assertions check both in every simulation, and no proof bounds them. |
 | Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
 | Stereo formal scope | The stereo proofs cover one geometry (32 wide, NDISP 32, so two groups a pixel) with data cut to free values, and check addresses, enables and order, not data. The covers `sgm_read_cover` and `sgm_select_cover` take 20 and 40 minutes and run only in `make formal_long`, outside CI; the select harness's cover does not reach the end of a job, which only `sgm_job_cover` of the aggregator harness shows. Larger groups, widths and staging depths are checked in simulation only. |
-| CI time | The last `.ci/run`, on a clean clone with an empty HOME of commit 5534068 (after which only the documents changed), passed in 26.0 min on the 8-core build machine, beside a `make gate` run for its first 14 min and no layout: lint 30 s, elab 50 s, test 847 s (366 passed, 0 failed; 42 model builds of 2,634 s and 366 runs of 3,203 s summed over eight workers), coverage 10 s (31 passed; lines 98.97 %, branch arms 99.09 %), formal 315 s (13 passed) and mutants 289 s (30 passed). Lint, elab and test took 15.5 min and miss their ten-minute aim. Coverage, formal and mutants took 10.2 min together, inside their half-hour aim on this machine. An earlier run on the same RTL and testbench, pinned to two cores (`taskset`, so `nproc` gave 2) while unit layouts ran on the other six, passed in 50.5 min: lint 24 s, elab 53 s, test 1,859 s (366 passed), coverage 11 s, formal 382 s and mutants 700 s, inside the two hours allowed on a 2-core machine. |
+| Stereo DMA glue | The stereo DMA unit instantiates the flow engine's channel, arbiter and error modules, but its AXI glue (AR and AW arbitration, W order, B and R routing, reset gating) repeats about 200 lines of the flow engine's DMA top module, and its register unit repeats about 30 lines of the flow engine's APB timing. A shared module would change the flow engine's DMA and register units, so it was left for after the release. |
+| CI time | The last `.ci/run`, on a clean clone with an empty HOME of commit f9e389d (after which only the documents changed), passed in 31 min on the 8-core build machine with nothing else running: lint 20 s, elab 58 s, test 527 s (520 passed, 0 failed; `sgm_quality_320` failed as a listed known issue), coverage 10 s (31 passed for the flow engine; 4 passed for the stereo engine, lines 99.33 % and branch arms 99.30 %), formal 887 s (24 passed, of which the stereo line proof took 786 s and the stereo job cover 857 s), mutants 325 s (30 passed in each table). Lint, elab and test took 10.1 min, just past their ten-minute aim. The stereo engine has not been run on a 2-core machine. An earlier run of the flow engine alone, pinned to two cores, took 50.5 min. The stereo proofs take about 2,000 s of CPU time in two jobs of at most 860 s each, and the stereo tests and mutants about 15 min of CPU time more, so a 2-core run is estimated at 80 to 100 min, inside the two hours but not measured. |
 
