@@ -12,7 +12,9 @@ Every line of a report that is read must parse. A missing report, section or
 figure, an unparsed line or a failed timing run ends the script with an error.
 A layout that misses its pass rule (every net routed, power grid connected, no router DRC
 violation, no negative setup or hold slack at any corner) is printed as FAIL
-and ends the script with status 1.
+and ends the script with status 1. So is a synthesized netlist with negative
+setup slack or with any endpoint under the setup margin (10 % of the clock
+period unless --margin names another).
 """
 
 import argparse
@@ -167,14 +169,14 @@ def synth_figures(reports, flow):
 
 
 
-def netlist_sta(results, reports, flow, macros, paths_file):
+def netlist_sta(results, reports, flow, macros, paths_file, margin):
     script = pathlib.Path(__file__).parent / "sta.tcl"
     env = {**os.environ,
            "SGOF_NETLIST": str(results / "1_2_yosys.v"),
            "SGOF_SDC": str(results / "1_2_yosys.sdc"),
            "SGOF_PLATFORM": str(flow / "platforms/asap7"),
            "SGOF_MACROS": " ".join(sorted(macros)),
-           "SGOF_MARGIN": f"{MARGIN_PS:.1f}",
+           "SGOF_MARGIN": f"{margin:.1f}",
            "SGOF_TOP": "sgof_sgm_top" if results.parent.name.startswith("sgof_sgm_") else TOP}
     for key in ("SGOF_NETLIST", "SGOF_SDC"):
         if not pathlib.Path(env[key]).exists():
@@ -195,7 +197,7 @@ def netlist_sta(results, reports, flow, macros, paths_file):
     paths = path_list(sta.stdout, "paths", log)
     worst_paths = path_list(sta.stdout, "worst", log)
     if paths_file:
-        write_paths(paths_file, paths, worst_paths)
+        write_paths(paths_file, paths, worst_paths, margin)
     return float(worst.group(1)), float(total.group(1)), paths
 
 
@@ -224,11 +226,11 @@ def path_unit(pin):
     return name.split(".")[0] if name.startswith("u_") else "top"
 
 
-def write_paths(target, paths, worst_paths):
+def write_paths(target, paths, worst_paths, margin):
     groups = collections.defaultdict(list)
     for start, end, slack in paths:
         groups[(path_unit(start), path_unit(end))].append((slack, start, end))
-    lines = [f"Endpoints with less than {MARGIN_PS:.0f} ps setup slack at the slow corner "
+    lines = [f"Endpoints with less than {margin:.0f} ps setup slack at the slow corner "
              f"(clock period {CLOCK_PERIOD_PS:.0f} ps), worst path per endpoint, "
              f"grouped by start unit and end unit.", f"Endpoints: {len(paths)}", ""]
     for (start_unit, end_unit), items in sorted(groups.items(), key=lambda item: min(item[1])[0]):
@@ -490,6 +492,7 @@ def main():
     parser.add_argument("variant")
     parser.add_argument("units", nargs="*")
     parser.add_argument("--paths", help="write the endpoints under the slack margin here")
+    parser.add_argument("--margin", type=float, default=MARGIN_PS, help="setup margin of synth in ps")
     args = parser.parse_args()
     if args.kind == "top":
         rows, wire, wires, clocks = top_figures(pathlib.Path(args.work))
@@ -509,7 +512,8 @@ def main():
         results = found[0]
         reports = work / "reports/asap7" / results.parent.name / args.variant
         figures = synth_figures(reports, flow)
-        worst, total, paths = netlist_sta(results, reports, flow, figures["macro_types"], args.paths)
+        worst, total, paths = netlist_sta(results, reports, flow, figures["macro_types"], args.paths,
+                                          args.margin)
         name = args.variant
         print(f"{name}: cells {figures['cells']}")
         print(f"{name}: area_um2 {figures['area_um2']:.0f}")
@@ -522,8 +526,10 @@ def main():
                   f"macro_area_um2 {row['macro_area']:.0f}")
         print(f"{name}: setup_wns_ps {worst}")
         print(f"{name}: setup_tns_ps {total}")
-        print(f"{name}: endpoints_under_{MARGIN_PS:.0f}ps {len(paths)}")
-        return 0
+        print(f"{name}: endpoints_under_{args.margin:.0f}ps {len(paths)}")
+        met = worst >= 0 and total == 0 and not paths
+        print(f"{name}: setup {'met' if met else 'FAIL'} at a margin of {args.margin:.1f} ps")
+        return 0 if met else 1
 
     if not args.units:
         raise ReportError("pnr needs the list of units")
