@@ -72,8 +72,9 @@ module sgof_sgm_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ctl_start |-> (taken_q == '1) && (cmd_valid == '0) && !stop && job_open_q);
 
+  // The cycle after a reset looks back into it, so look-backs wait a cycle
   a_cfg_at_start :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(cfg) |-> ctl_start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && !$stable(cfg) |-> ctl_start);
 
   a_flush_after_drain :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> stop && idle && job_open_q);
@@ -94,7 +95,7 @@ module sgof_sgm_seq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop |-> job_open_q && !cpl_valid);
 
   a_record_after_stop :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(stop) |-> cpl_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $fell(stop) |-> cpl_valid);
 
   // ---------------------------------------------------------------------------
   // Command handshakes
