@@ -45,8 +45,13 @@ module sgof_sgm_regs_chk
   a_ready_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
 
+  // The cycle after a reset looks back into it, so look-backs wait a cycle
   a_ready_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> $past(psel_i && penable_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && pready_o |-> $past(
+      psel_i && penable_i
+  ));
 
   // PSLVERR is formed a cycle ahead and must match the push as it acts
   a_write_response :
