@@ -94,6 +94,7 @@ module sgof_sgm_dma_chk
   logic                       aw_waiting;
   logic                       stop_before;
   logic                       stop_before2;
+  logic        [         1:0] since_reset_q;
   logic                       r_fire_q;
   logic                       r_id_q;
   logic        [AxiDataW-1:0] r_data_q;
@@ -346,8 +347,19 @@ module sgof_sgm_dma_chk
     r_data_q <= m_axi_rdata_i;
   end
 
+  // Delayed copies reach one or two cycles back, so the checks that read them
+  // wait that long after a reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != 2'd2) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
   a_r_route :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_reset_q != '0 |->
       r_route == (r_fire_q ? 2'b01 << r_id_q : 2'b00) && (!r_fire_q || r_data == r_data_q));
 
   for (genvar ch = 0; ch < NumRead; ch++) begin : g_r_owner
@@ -382,7 +394,7 @@ module sgof_sgm_dma_chk
 
   a_stop_no_burst :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ctl_stop && stop_before && stop_before2 |-> !ar_new && !aw_new);
+      since_reset_q == 2'd2 && ctl_stop && stop_before && stop_before2 |-> !ar_new && !aw_new);
 
   a_err_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni) err_valid |-> err_kind != DmaErrNone);
