@@ -115,6 +115,18 @@ module sgof_sgm_select_chk
   // ---------------------------------------------------------------------------
   // Pixel and word counts per row kind
   // ---------------------------------------------------------------------------
+  // The emit delay line reaches EmitToWord cycles back, so the word order
+  // check waits that long after a reset
+  logic [2:0] since_reset_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != 3'(EmitToWord)) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+
   for (genvar row = 0; row < 2; row++) begin : g_row
     logic            emit_delay_q    [EmitToWord];
     logic [SeqW-1:0] emit_seq_delay_q[EmitToWord];
@@ -172,7 +184,7 @@ module sgof_sgm_select_chk
 
     // The k-th word of a row kind is pixel k, so x runs 0 to W-1 in every row
     a_word_order :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) word[row] |->
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (since_reset_q == 3'(EmitToWord)) && word[row] |->
         emit_delay_q[EmitToWord-1] && (emit_seq_delay_q[EmitToWord-1] == out_count_q[row][SeqW-1:0]) &&
         (word_x[row] == out_x_q[row]))
     else
