@@ -2107,10 +2107,12 @@ module sgof_sgm_tb;
 
   longint unsigned reset_end_cycle = 0;
   longint unsigned apb_setup_cycle = 0;
+  longint unsigned apb_ready_cycle = 0;
 
   always @(posedge clk) begin
     if (!rst_n) reset_end_cycle = u_mem.cycle + 1;
     else if (psel && !penable) apb_setup_cycle = u_mem.cycle;
+    else if (psel && penable && pready) apb_ready_cycle = u_mem.cycle;
   end
 
   // Reset lands in the first access cycle of a read, so PREADY must stay
@@ -2138,6 +2140,10 @@ module sgof_sgm_tb;
     if (apb_setup_cycle != reset_end_cycle) begin
       $fatal(1, "%s: the first read started in cycle %0d, reset ended in cycle %0d", what, apb_setup_cycle,
              reset_end_cycle);
+    end
+    if (apb_ready_cycle != reset_end_cycle + 2 || u_apb.last_waits != 1) begin
+      $fatal(1, "%s: the first read had PREADY in cycle %0d after %0d wait states, expected cycle %0d and one",
+             what, apb_ready_cycle, u_apb.last_waits, reset_end_cycle + 2);
     end
     if (data !== SgmIdValue) $fatal(1, "%s: ID reads 0x%08h in the first access after reset", what, data);
     reg_expect(RegConfig, 32'(MAX_WIDTH) << 16 | 32'(MAX_DISP), 32'h07ff_00ff, what);
@@ -2215,6 +2221,238 @@ module sgof_sgm_tb;
   endtask
 
   // ===========================================================================
+  // Tests: one-cycle resets during jobs
+  // ===========================================================================
+
+  localparam int unsigned ResetPoints = 12;
+  localparam int unsigned StartSpan   = 8;
+  localparam int unsigned EarliestApb = 6;
+
+  localparam int ApbIdle        = 0;
+  localparam int ApbSetup       = 1;
+  localparam int ApbFirstAccess = 2;
+  localparam int ApbLastAccess  = 3;
+
+  localparam int BusIdle   = 0;
+  localparam int BusReads  = 1;
+  localparam int BusWrites = 2;
+  localparam int BusBoth   = 3;
+
+  bit              timeline_on   = 1'b0;
+  int              bus_kinds[longint unsigned];
+  longint unsigned last_aw_cycle = 0;
+  longint unsigned reset_valids  = 0;
+
+  function automatic int bus_kind();
+    bit reads;
+    bit writes;
+    reads  = u_mem.outstanding_reads() != 0;
+    writes = u_mem.outstanding_writes() != 0 || u_mem.pending_wbeats() != 0;
+    return reads && writes ? BusBoth : reads ? BusReads : writes ? BusWrites : BusIdle;
+  endfunction
+
+  // The memory model updates its queues at the rising edge, so the bus of a
+  // cycle is taken in its second half
+  always @(negedge clk) begin
+    if (timeline_on && rst_n) bus_kinds[u_mem.cycle] = bus_kind();
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) last_aw_cycle = u_mem.cycle;
+  end
+
+  function automatic longint unsigned draw(inout logic [31:0] state, input longint unsigned low,
+                                           input longint unsigned high);
+    state = state ^ (state << 13);
+    state = state ^ (state >> 17);
+    state = state ^ (state << 5);
+    return low + longint'(state) % (high - low + 1);
+  endfunction
+
+  // One offset from each of `parts` equal runs of a sorted list
+  function automatic longint unsigned draw_from(inout logic [31:0] state, input longint unsigned list[$],
+                                                input int unsigned part, input int unsigned parts);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(list.size()) * part / parts;
+    last  = longint'(list.size()) * (part + 1) / parts - 1;
+    return list[draw(state, first, last)];
+  endfunction
+
+  function automatic string bus_name(int kind);
+    case (kind)
+      BusReads:  return "only reads";
+      BusWrites: return "only writes";
+      BusBoth:   return "reads and writes";
+      default:   return "nothing";
+    endcase
+  endfunction
+
+  function automatic string apb_name(int phase, bit write);
+    string access;
+    access = write ? "TAG write" : "STATUS read";
+    case (phase)
+      ApbSetup:       return {"in the setup cycle of a ", access};
+      ApbFirstAccess: return {"in the first access cycle of a ", access};
+      ApbLastAccess:  return {"in the second access cycle of a ", access};
+      default:        return "with the APB idle";
+    endcase
+  endfunction
+
+  // rst_ni is low for the given cycle alone. The bus is taken one step
+  // into that cycle, after the memory model has updated its queues.
+  task automatic reset_in_cycle(longint unsigned cycle, output int kind);
+    if (u_mem.cycle + 1 > cycle) $fatal(1, "reset: cycle %0d has passed", cycle);
+    while (u_mem.cycle + 1 < cycle) @(posedge clk);
+    #1;
+    kind = bus_kind();
+    rst_n <= 1'b0;
+    jobs_open = 1'b0;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    reset_valids = u_mem.valid_cycles;
+  endtask
+
+  // An access whose given phase falls in the reset cycle ends without a
+  // response, so a TAG write in it must leave TAG at zero
+  task automatic access_into_reset(longint unsigned cycle, int phase, bit write, string what);
+    logic [31:0]     data;
+    longint unsigned setup;
+    setup = cycle - longint'(phase - ApbSetup);
+    if (u_mem.cycle + 1 > setup) $fatal(1, "%s: cycle %0d has passed for the APB setup", what, setup);
+    while (u_mem.cycle + 1 < setup) @(posedge clk);
+    u_apb.allow_abort = 1'b1;
+    if (write) u_apb.apb_write(RegTag, 32'h0000_a5a5, 4'hf, ExpectOkay);
+    else u_apb.apb_read(RegStatus, data, ExpectOkay);
+    u_apb.allow_abort = 1'b0;
+    if (!u_apb.last_aborted) $fatal(1, "%s: the access completed across the reset", what);
+  endtask
+
+  // The push is forked, so that the reset can land in the job's start cycle
+  task automatic push_and_reset(job_t job, longint unsigned offset, int phase, bit write, string what,
+                                output int kind);
+    longint unsigned expected_push;
+    longint unsigned cycle;
+    write_staging(job);
+    expected_push = u_mem.cycle + ApbLead;
+    cycle         = expected_push + offset;
+    $display("%s: push in cycle %0d, reset in cycle %0d", what, expected_push, cycle);
+    fork
+      push();
+      reset_in_cycle(cycle, kind);
+      if (phase != ApbIdle) access_into_reset(cycle, phase, write, what);
+    join
+    jobs_open = 1'b0;
+    if (push_cycle != expected_push) begin
+      $fatal(1, "%s: the push acted in cycle %0d, not in cycle %0d", what, push_cycle, expected_push);
+    end
+  endtask
+
+  task automatic check_after_reset(string what);
+    expect_reset_values(what);
+    if (u_mem.valid_cycles != reset_valids) $fatal(1, "%s: bus traffic after the reset without a job", what);
+  endtask
+
+  // A reference run after a one-cycle reset records what is outstanding in
+  // each cycle of the job. Later runs repeat its timing, because the memory
+  // model reseeds in reset and the same accesses follow every reset. The
+  // resets are drawn from +reset_seed: one in the first eight cycles after
+  // the push, three each from the cycles with only reads, with reads and
+  // writes and with only writes outstanding, one while the writes after the
+  // last AW handshake wait for B, and one from two cycles before to one
+  // cycle after the completion cycle.
+  task automatic test_reset_one_cycle();
+    job_t            job;
+    string           seed_name;
+    string           what;
+    logic [31:0]     state;
+    longint unsigned length;
+    longint unsigned last_aw;
+    longint unsigned by_kind[4][$];
+    longint unsigned draining[$];
+    longint unsigned offsets[ResetPoints];
+    int              planned[ResetPoints];
+    int              phase;
+    bit              write;
+    int              kind;
+    int unsigned     seen[4];
+    int unsigned     repeated;
+    job = jobs[0];
+    if (!$value$plusargs("reset_seed=%s", seed_name)) $fatal(1, "reset: +reset_seed is missing");
+    state = name_hash(seed_name);
+    if (state == 0) state = 32'h1;
+    foreach (seen[i]) seen[i] = 0;
+    repeated = 0;
+    u_mem.win_clear();
+    foreach (jobs[i]) add_windows(jobs[i]);
+
+    // Reference run
+    reset_in_cycle(u_mem.cycle + 1, kind);
+    check_after_reset("one-cycle reset, before the reference run");
+    poison_map(job);
+    write_staging(job);
+    bus_kinds.delete();
+    timeline_on = 1'b1;
+    push();
+    wait_records(1);
+    timeline_on = 1'b0;
+    expect_record(job.tag, ResDone, 32'h0, "one-cycle reset, reference run");
+    jobs_open = 1'b0;
+    compare_map(job, "one-cycle reset, reference run");
+    length  = cpl_cycles;
+    last_aw = last_aw_cycle - push_cycle;
+    for (longint unsigned offset = 1; offset <= length; offset++) begin
+      if (!bus_kinds.exists(push_cycle + offset)) $fatal(1, "one-cycle reset: cycle +%0d not recorded", offset);
+      by_kind[bus_kinds[push_cycle+offset]].push_back(offset);
+      if (offset > last_aw && bus_kinds[push_cycle+offset] == BusWrites) draining.push_back(offset);
+    end
+    $display("one-cycle reset: reference job of %0d cycles, last AW at +%0d, %0d cycles with only reads, %0d %s",
+             length, last_aw, by_kind[BusReads].size(), by_kind[BusBoth].size(),
+             $sformatf("with both and %0d with only writes outstanding", by_kind[BusWrites].size()));
+    if (by_kind[BusReads].size() < 3 || by_kind[BusBoth].size() < 3 || by_kind[BusWrites].size() < 3) begin
+      $fatal(1, "one-cycle reset: the reference run has too few cycles of some kind of bus traffic");
+    end
+    if (draining.size() == 0) $fatal(1, "one-cycle reset: no write is outstanding after the last AW");
+
+    // Reset points
+    offsets[0] = draw(state, 1, StartSpan);
+    for (int unsigned i = 0; i < 3; i++) begin
+      offsets[1 + i] = draw_from(state, by_kind[BusReads], i, 3);
+      offsets[4 + i] = draw_from(state, by_kind[BusBoth], i, 3);
+      offsets[7 + i] = draw_from(state, by_kind[BusWrites], i, 3);
+    end
+    offsets[10] = draw_from(state, draining, 0, 1);
+    offsets[11] = draw(state, length - 2, length + 1);
+    foreach (offsets[i]) planned[i] = offsets[i] <= length ? bus_kinds[push_cycle+offsets[i]] : BusIdle;
+
+    // Resets
+    reset_in_cycle(u_mem.cycle + 1, kind);
+    foreach (offsets[i]) begin
+      phase = offsets[i] < EarliestApb ? ApbIdle : i % 4;
+      write = (i / 4) % 2 == 1;
+      what  = $sformatf("one-cycle reset %0d at +%0d %s", i, offsets[i], apb_name(phase, write));
+      check_after_reset(i == 0 ? "after the reset that follows the reference run" :
+                                 $sformatf("after one-cycle reset %0d", i - 1));
+      push_and_reset(job, offsets[i], phase, write, what, kind);
+      seen[kind]++;
+      if (kind == planned[i]) repeated++;
+      $display("%s: %s outstanding, the reference had %s", what, bus_name(kind), bus_name(planned[i]));
+    end
+    check_after_reset($sformatf("after one-cycle reset %0d", ResetPoints - 1));
+    $display("one-cycle reset: %0d resets with only reads, %0d with only writes, %0d with both, %0d with %s",
+             seen[BusReads], seen[BusWrites], seen[BusBoth], seen[BusIdle],
+             $sformatf("nothing outstanding, %0d of %0d as in the reference", repeated, ResetPoints));
+    if (seen[BusReads] == 0 || seen[BusWrites] == 0 || seen[BusBoth] == 0) begin
+      $fatal(1, "one-cycle reset: no reset came with only reads, only writes or both outstanding");
+    end
+
+    // Jobs after the resets
+    if (!poll_mode) reg_write(RegIrqEnable, 32'h7);
+    foreach (jobs[i]) run_job(i, $sformatf("one-cycle reset, job %s after the resets", jobs[i].name));
+    check_stray_words("one-cycle reset");
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
 
@@ -2225,16 +2463,17 @@ module sgof_sgm_tb;
     configure_bus();
     $display("tb: test %s, MAX_WIDTH %0d MAX_DISP %0d", test_name, MAX_WIDTH, MAX_DISP);
     case (test_name)
-      "bus_error":     test_runs = 2;
-      "abort":         test_runs = 2;
-      "queue_full":    test_runs = 7;
-      "abort_push":    test_runs = 2;
-      "error_queued":  test_runs = 2;
-      "abort_point":   test_runs = 2;
-      "abort_edge":    test_runs = 5;
-      "abort_idle":    test_runs = 13;
-      "reset_traffic": test_runs = 2;
-      default:         test_runs = 1;
+      "bus_error":       test_runs = 2;
+      "abort":           test_runs = 2;
+      "queue_full":      test_runs = 7;
+      "abort_push":      test_runs = 2;
+      "error_queued":    test_runs = 2;
+      "abort_point":     test_runs = 2;
+      "abort_edge":      test_runs = 5;
+      "abort_idle":      test_runs = 13;
+      "reset_traffic":   test_runs = 2;
+      "reset_one_cycle": test_runs = ResetPoints + 3;
+      default:           test_runs = 1;
     endcase
     load_case();
     clocks(2);
@@ -2243,20 +2482,21 @@ module sgof_sgm_tb;
     if (!poll_mode) reg_write(RegIrqEnable, 32'h7);
 
     case (test_name)
-      "case_job":     test_case_job();
-      "back_to_back": test_back_to_back();
-      "bus_error":    test_bus_error();
-      "abort":        test_abort();
-      "invalid":      test_invalid();
-      "queue_full":   test_queue_full();
-      "abort_push":   test_abort_push();
-      "error_queued": test_error_queued();
-      "abort_point":  test_abort_point();
-      "abort_edge":   test_abort_edge();
-      "abort_idle":   test_abort_idle();
-      "staging":      test_staging_rewrite();
-      "reset_traffic": test_reset_traffic();
-      default:        $fatal(1, "tb: unknown test '%s'", test_name);
+      "case_job":        test_case_job();
+      "back_to_back":    test_back_to_back();
+      "bus_error":       test_bus_error();
+      "abort":           test_abort();
+      "invalid":         test_invalid();
+      "queue_full":      test_queue_full();
+      "abort_push":      test_abort_push();
+      "error_queued":    test_error_queued();
+      "abort_point":     test_abort_point();
+      "abort_edge":      test_abort_edge();
+      "abort_idle":      test_abort_idle();
+      "staging":         test_staging_rewrite();
+      "reset_traffic":   test_reset_traffic();
+      "reset_one_cycle": test_reset_one_cycle();
+      default:           $fatal(1, "tb: unknown test '%s'", test_name);
     endcase
 
     clocks(10);
