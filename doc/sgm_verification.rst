@@ -655,14 +655,14 @@ job so.
        handshake follows in the 500 cycles after the record
    * - Reset
      - in every cycle with ``rst_ni`` low, PREADY, ARVALID, AWVALID, WVALID,
-       BREADY and RREADY are low. The reset comes in the first access cycle of
-       a read, so PSEL and PENABLE are high in a reset cycle, and the read
+       BREADY and RREADY are low. An APB access with a phase in a reset cycle
        must end without a response. The first read after reset starts in the
-       first cycle after reset and returns the ID, and every register then
-       reads its reset value with ``irq_o`` low
+       first cycle after reset, has PREADY high two cycles later with one
+       wait state and returns the ID, and every register then reads its
+       reset value with ``irq_o`` low
    * - After a reset
-     - no VALID rises in the 200 cycles after reset, and the next job runs
-       DONE and matches the model
+     - no VALID rises after reset until the next push (200 cycles in
+       ``reset_traffic``), and the next job runs DONE and matches the model
 
 4.4 Watchdog
 ------------
@@ -714,6 +714,8 @@ The plusargs of the testbench are listed below.
        aborted one, and a second abort right after the first
    * - ``+reset_when=reads|writes``
      - traffic at the reset of ``reset_traffic``
+   * - ``+reset_seed=NAME``
+     - seed name of the reset points of ``reset_one_cycle``
    * - ``+left_edge=N``
      - the case must hold an invalid word in at least half of the words of
        columns 0 to N-1, or the run ends before reset
@@ -807,6 +809,21 @@ default build for ``dv/sgm/tb/tests_perf.txt``.
        queue holds four jobs behind the active one and STICKY is set. The
        reset lands with two or more reads and no write issued, or with two or
        more write bursts outstanding, and the checks of section 4.3 follow
+   * - ``reset_one_cycle``
+     - ``rst_ni`` is low for one cycle at twelve points of the first job of
+       the case, each after a new push, and the checks of section 4.3 follow
+       every reset. A reference run after a one-cycle reset records what is
+       outstanding in each cycle of the job, and later runs repeat its
+       timing, because the memory model reseeds in reset. The points are
+       drawn from ``+reset_seed``: one in the first eight cycles after the
+       push, three each among the cycles with only reads, with reads and
+       writes and with only writes outstanding, one while writes wait for B
+       after the last AW handshake, and one from two cycles before to one
+       cycle after the completion cycle. An access to STATUS or TAG has its
+       setup, first or second access cycle in up to nine of the reset
+       cycles, those six or more cycles after the push. The
+       test fails unless the resets met only reads, only writes and both
+       outstanding, and every job of the case then runs DONE
    * - ``queue_full``
      - a sixth push is refused with PSLVERR and STICKY bit 0, a job pushed
        while five records wait does not start until a pop, and all six jobs
@@ -894,6 +911,14 @@ The test lines are listed below.
      - a 200x16 job at NDISP 64, then 96x12 or 80x9, and a write latency of
        200 for the reset during writes
      - ``sgm_staging_during_job``, ``sgm_reset_during_*``
+   * - One-cycle resets
+     - a 96x40 job at NDISP 32 on 1280:128 and 320:64 and a 128x48 job at
+       NDISP 32 on 1920:128, with read and write latencies of 5 to 10 cycles
+       and ready 60 to 75 %, then a small job. The frames are tall because
+       at 96x24 on 1280:128 the engine had read every row before its first
+       write burst, so no cycle had reads and writes outstanding
+     - ``sgm_reset_one_cycle``, ``sgm_reset_one_cycle_320``,
+       ``sgm_reset_one_cycle_1920``
 
 5.2 Target figures
 ------------------
@@ -976,8 +1001,20 @@ map word written once, which gives exactly 4 bytes per pixel at a width of
 5.3 Known issues
 ----------------
 
-No top-level test of the stereo engine fails on the current RTL. Five tests
-(``sgm_abort_mid_pair``, ``sgm_abort_queued``, ``sgm_abort_last_row``,
+The three ``sgm_reset_one_cycle*`` tests fail on the current checkers.
+``a_cfg_at_start`` of ``sgof_sgm_seq_chk`` fires in the first cycle after a
+one-cycle reset that follows a job, with the engine busy or idle, because it
+compares the job configuration with its value in the reset cycle.
+``a_taken_when_free`` of ``sgof_dma_cmd_reg_chk`` fires in the same cycle in
+``u_left_cmd``, ``u_right_cmd``, ``u_even_cmd`` and ``u_odd_cmd`` after a
+reset with a job running, because it looks back at the channel's ready in the
+reset cycle. The runs stop at ``a_cfg_at_start`` after the reference run.
+With both assertions changed to print in place of stopping, in a copy of the
+checkers that was not committed, all three tests pass and no other assertion
+fires.
+
+No other top-level test of the stereo engine fails on the current RTL. Five
+tests (``sgm_abort_mid_pair``, ``sgm_abort_queued``, ``sgm_abort_last_row``,
 ``sgm_error_write_slverr_queued`` and ``sgm_error_write_decerr_queued``)
 first stopped at the census unit's assertion ``a_pixel_held`` when the flush
 of the drain came in the middle of a half. The datapath is specified to drop
@@ -1019,9 +1056,13 @@ closed.
   are a push in the cycle a job starts with the queue full, a W1C in the
   cycle a cause is set, an abort together with an error, and a pop together
   with a new record.
-* Reset is tested in the first access cycle of a read only. A reset in the
-  setup or second access cycle, or during a write, is not tested for the
-  stereo engine.
+* A reset in the setup, first or second access cycle of an APB access is
+  tested only for reads of STATUS and writes of TAG in ``reset_one_cycle``,
+  and in the first access cycle of a read of STATUS in ``reset_traffic``.
+* ``reset_one_cycle`` places its resets on the timeline of the reference
+  run, which later runs are expected to repeat. It counts what was
+  outstanding at each reset as it happened, so a run that leaves the
+  reference timing can still pass when every kind of traffic was met.
 * No planted faults were run against these tests, so their power to catch a
   wrong design rests on reasoning alone.
 
