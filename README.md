@@ -87,7 +87,8 @@ the tools and runs `make lint`, `make elab`, `make test`, `make coverage`,
 
 ## Measured results
 
-Each figure below names the make target that measured it.
+Each figure below names the make target that measured it. The cycle and
+traffic figures are those of the default build (1280/8/3).
 
 | Figure | Target | Measured | Met | Make target |
 |---|---|---|---|---|
@@ -110,21 +111,22 @@ Each figure below names the make target that measured it.
 | Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
-| Cells, RAM macros and macro outline area, default build | | 438,640 cells, 171 macros, 79,728 um2 | | `make synth` |
+| Cells, RAM macros and macro outline area, default build | | 438,657 cells, 171 macros, 79,728 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +435.3 ps, no endpoint under 208 ps | yes | `make synth` |
 | Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass on the current RTL for all nine: pyramid unit, router, rest of the iteration unit, register unit, sequencer, DMA unit, warp unit, gradient unit and iteration stage; the least BC hold slack is +0.02 ps (pyramid unit) | yes | `make pnr` |
-| Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC (before the port changes -417.8 ps at WC) | yes | `make top_sta TOP_STA_STAGE=synth` |
+| Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC | yes | `make top_sta TOP_STA_STAGE=synth` |
 | Gate-level job, 320/2/1 netlist, 16x16, started from X | | DONE after 480 cycles, flow matches the model, every control output known after reset | yes | `make gate` |
 
 Every figure of the table was measured on the current RTL with the make
-target that it names, except the figure marked as before the port changes,
-which is kept for comparison, and the `make perf`, `make synth` and
-`make top_sta` figures, which were measured before the pyramid unit's
-level-height fix. That fix changes only the height of a level below a
-frame of 4095 rows, which no perf job uses. `make perf` ran with the simulation models built
-without C++ optimization (`--opt=-O0`), which changes no cycle or byte count,
-and every perf run matched the model word for word (11 passed, 0 failed,
-5,696 s with two workers).
+target that it names, except the `make perf` and `make top_sta` figures,
+which were measured before the pyramid unit's level-height fix. That fix
+changes only the height of a level below a frame of 4095 rows, which no perf
+job uses. `make perf` ran with the simulation models built without C++
+optimization (`--opt=-O0`), which changes no cycle or byte count, and every
+perf run matched the model word for word (11 passed, 0 failed, 5,696 s with
+two workers). `make synth` fails when either default build has negative
+setup slack or any endpoint under the 208 ps margin, so the setup rows of
+both engines rest on its exit status.
 
 ## Release 1.0
 
@@ -201,9 +203,8 @@ and at 1280x800 (`make perf`, whose eight runs took 431 to 1,180 s each with
 the models built without C++ optimization). The cycle counts are the same on
 every scene, because the engine never waits on its data: 8,192,128 and
 4,096,064 of them are the steps of section 7 of the interface datasheet, and
-the rest is the read of the first rows and the pipeline depth. The synthesis figures come from the stereo
-step of `make synth` run alone on the current stereo RTL; no stereo build has
-been placed or routed.
+the rest is the read of the first rows and the pipeline depth. The synthesis figures come from `make synth`
+on the current stereo RTL; no stereo build has been placed or routed.
 
 ## Known issues
 
