@@ -135,11 +135,12 @@ Offset  Name            Access  Description
 
 The registers from 0x040 to 0x070 are the staging registers. They reset to
 zero and are not used by a job until they are pushed. Bits outside the fields
-of ALPHA2, ITERS and TAG read as zero. ALPHA2 reads back the value written,
-and a zero ALPHA2 is replaced by one in the descriptor at the push.
+of ALPHA2, ITERS and TAG read as zero, and so do bits 31:3 of IRQ_ENABLE.
+ALPHA2 reads back the value written, and a zero ALPHA2 is replaced by one in
+the descriptor at the push.
 
-The fields of CONFIG, CTRL, STATUS, STICKY, IRQ_STATUS and CPL_INFO are listed
-below.
+The fields of CONFIG, CTRL, STATUS, STICKY, IRQ_STATUS, IRQ_ENABLE and
+CPL_INFO are listed below.
 
 ============  ======  =====================================================
 Register      Bits    Field
@@ -159,6 +160,7 @@ STICKY        1       a push was refused during the failure hold
 IRQ_STATUS    0       DONE: a job ended done
 IRQ_STATUS    1       ERROR: a job ended invalid, bus error or window error
 IRQ_STATUS    2       ABORT: a job ended aborted
+IRQ_ENABLE    2:0     enables of IRQ_STATUS bits 2:0
 CPL_INFO      15:0    tag
 CPL_INFO      18:16   result
 CPL_INFO      31      valid: the completion FIFO is not empty
@@ -166,9 +168,11 @@ CPL_INFO      31      valid: the completion FIFO is not empty
 
 When several CTRL bits are written at once, they act in the order CLEAR,
 ABORT, PUSH. ``irq_o`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is
-set, one cycle after the bit is set. A cause that is set and cleared in the
-same cycle stays set. CPL_ADDR, CPL_CYCLES and the tag read zero when the FIFO
-is empty, and CPL_POP on an empty FIFO has no effect.
+set. It follows IRQ_STATUS AND IRQ_ENABLE two cycles after the cycle in which
+either changes, which is a completion, a write-one-to-clear or an IRQ_ENABLE
+write. A cause that is set and cleared in the same cycle stays set. CPL_ADDR,
+CPL_CYCLES and the tag read zero when the FIFO is empty, and CPL_POP on an
+empty FIFO has no effect.
 
 3 Descriptor
 ============
@@ -189,6 +193,11 @@ constraints are listed below. A descriptor that breaks any of them is invalid.
 A pyramid-only descriptor needs only NEW_BASE, NEW_STRIDE, NEW_PYR_BASE, the
 size and PYR_LEVELS to be valid. Its other fields are not checked or used.
 
+The buffers that a job writes (flow, work and new pyramid) must not overlap
+one another or the buffers that it only reads (previous frame, new frame and
+previous pyramid). This rule is not checked, and the result of a job that
+breaks it is undefined.
+
 4 Jobs
 ======
 
@@ -205,7 +214,9 @@ starts in the cycle after its push, and a queued job starts in the cycle after
 the completion record of the job before it. At the start the head descriptor
 is copied to the shadow and popped, and STATUS.BUSY rises. A job is active
 from that cycle up to the cycle its completion record is written, which it
-excludes.
+excludes. A STATUS read whose first access cycle is a job's start cycle shows
+BUSY high and still counts the job as queued. One whose first access cycle is
+the completion cycle shows BUSY low and does not yet count the record.
 
 A job runs a pyramid pass (skipped when PYR_LEVELS is 1), then the passes of
 every level from PYR_LEVELS-1 to 0. A pyramid-only job runs the pyramid pass
@@ -239,19 +250,33 @@ starts. An abort is latched in the cycle of its write. An error response is
 latched four cycles after the R beat that carries it, or four cycles after
 the B handshake. A burst may still start in the five cycles after the failing
 response or the abort write, and from the sixth cycle on none starts. The job
-waits for every outstanding burst
-(an issued write burst always completes its W beats), clears the datapath and
-writes its completion record. An invalid job issues no memory traffic. The
-first failing address is the address of the burst that failed, or zero for
-DONE, INVALID and ABORTED. Later errors of the same job are ignored. An abort
-that is accepted while the job is active ends it ABORTED even when the job has
-already finished its last pass, and the record then keeps the job's cycle
-count.
+waits for every outstanding burst (an issued write burst always completes its
+W beats), clears the datapath and writes its completion record. The record is
+written at most nine cycles after the job's last R beat or B handshake, or
+after the cycle in which the failure is latched if that is later.
+
+An invalid job issues no memory traffic. Its completion record is written
+seven cycles after the start when a field breaks a constraint (cycle count 8),
+and 3 (PYR_LEVELS + 1) + 11 cycles after it when only a buffer end does (cycle
+count 3 (PYR_LEVELS + 1) + 12). The descriptor is found invalid, and the
+failure latched, two cycles before the record is written. An abort up to five
+cycles after the start, or up to 3 (PYR_LEVELS + 1) + 9 cycles after it when
+only a buffer end breaks a constraint, therefore ends the job ABORTED.
+
+The first failing address is the address of the burst that failed, or zero
+for DONE, INVALID and ABORTED. Later errors of the same job are ignored. An
+abort accepted while the job is active and has not failed in an earlier cycle
+ends it ABORTED. An abort accepted from the second cycle after the job's last
+B handshake up to the cycle before its completion record ends it ABORTED, with
+the cycle count it would have had as DONE. An abort in the cycle of the last
+B handshake or the next drains as any other abort.
 
 During the hold, a push is refused with PSLVERR and sets STICKY bit 1, and no
 job starts. CTRL.CLEAR ends the hold. A clear written while the failed job is
-still active takes effect in the cycle after its completion record is written.
-A clear with no hold has no effect.
+still active ends the hold at the end of the completion cycle, so a STATUS
+read whose first access cycle is the next cycle shows HOLD clear, and a push
+that acts in that cycle is accepted. A push without CLEAR in the completion
+cycle is still refused. A clear with no hold has no effect.
 
 4.3 Requests that meet
 ----------------------
@@ -270,7 +295,13 @@ abort in the completion cycle of a job        ignored: the job is no longer
                                               active, and its record keeps its
                                               result
 abort and an error in the same cycle          the result is ABORTED
-pop and a new record in the same cycle        both take effect
+abort while a failed job drains               the job keeps its result and
+                                              failing address
+R and B error responses latched in one cycle  CPL_ADDR holds the read burst's
+                                              address
+pop and a new record in the same cycle        both take effect. A pop of an
+                                              empty FIFO has no effect, and
+                                              the record stays
 reset                                         see section 6
 ============================================  =================================
 
@@ -444,42 +475,7 @@ cycles of the sequencer. After the last pass the
 completion record is written five cycles after the last B handshake, and the
 job's cycle count includes that cycle.
 
-The bound was first stated as
-``max(ceil(N/8) (L + 16), W H + (W + 1) U) + 2 L + 2 Lw + 64`` per pass,
-19,131 cycles for the 64x64 three-level job of 16 iterations at a read latency
-of 100 and a write latency of 20 (bus model latencies, L = 101 and Lw = 21 in
-the terms above). The job took 19,969 cycles then and 19,970 on the RTL
-before the changes below (``make test``, ``cycles_64x64_three_levels``). The
-first bound
-left out the descriptor check, the latency of the chain, the pads of a
-pass whose reads are slower than the chain, the bursts split at 4 KB
-boundaries, the line-fill beats of a first pass and the replicated pyramid
-rows. The terms then gave 20,690 cycles for that job.
-
-The descriptor check formed its buffer products one after another with a
-shift-add multiplier, and its term was 14 cycles for each of the 3
-(PYR_LEVELS + 1) products plus 6, 174 cycles at three levels. The products
-are now issued one a clock into a pipelined multiplier, so the term is 21
-cycles at three levels. The bound of that job became 20,537 cycles, and the
-job took 19,817. The replicated-rows term counted one row for every stage,
-which is short by a row at an odd stage height, and it was made to count r_l
-rows. The pyramid stages then came to form their last output row one input
-row earlier, so that a stage runs no replicated row at an even height and
-one at an odd height. The bound of that job became 20,439 cycles. The job
-took 19,719 cycles then, and 19,747 with the registers that the unit ports
-gained since.
-
-The DMA then registered its ports toward the other units. The command
-register of each channel adds one cycle to the read setup of every pass,
-seven cycles in the bound of that job, which became 20,446 cycles. The job
-took 19,753. The turn-around of a read slot had been three cycles, because
-the slot was counted free only a cycle after the last beat had left the R
-register. The slot is now free in the cycle of that beat, so the turn-around
-is two cycles, and the bound became 20,442 cycles (the job took 19,746). The
-iteration unit then registered the inputs of its stages and of its
-later-pass head (Sungrebe-OF Microarchitecture, section 3.3), which adds two
-cycles a stage to the chain, and the chain latency term went from 19 S + 2 to
-21 S + 2. The registered job handshake adds two cycles to the pass change
-after the last pass. With these changes together the bound of that job is
-20,540 cycles, and the job takes 19,845 (``make test``,
+For the 64x64 three-level job of 16 iterations at a read latency of 100 and a
+write latency of 20 (bus model latencies, L = 101 and Lw = 21 in the terms
+above), the terms give 20,540 cycles, and the job takes 19,845 (``make test``,
 ``cycles_64x64_three_levels``).

@@ -114,8 +114,9 @@ Offset  Name            Access  Description
 
 The registers from 0x040 to 0x060 are the staging registers. They reset to
 zero and are not used by a job until they are pushed. Bits outside the fields
-of MATCH and TAG read as zero. The fields of CONFIG, CTRL, STATUS, STICKY,
-IRQ_STATUS, MATCH and CPL_INFO are listed below.
+of MATCH and TAG read as zero, and so do bits 31:3 of IRQ_ENABLE. The fields
+of CONFIG, CTRL, STATUS, STICKY, IRQ_STATUS, IRQ_ENABLE, MATCH and CPL_INFO
+are listed below.
 
 ============  ======  =====================================================
 Register      Bits    Field
@@ -131,6 +132,7 @@ STICKY        0       a push found the queue full
 IRQ_STATUS    0       DONE: a job ended done
 IRQ_STATUS    1       ERROR: a job ended invalid, bus error or window error
 IRQ_STATUS    2       ABORT: a job ended aborted
+IRQ_ENABLE    2:0     enables of IRQ_STATUS bits 2:0
 MATCH         7:0     NDISP
 MATCH         14:8    P1
 MATCH         22:16   P2
@@ -143,10 +145,11 @@ CPL_INFO      31      valid: the completion FIFO is not empty
 
 When PUSH and ABORT are written at once, the abort acts first and the pushed
 descriptor enters the emptied queue. ``irq_o`` is high while any bit of
-IRQ_STATUS AND IRQ_ENABLE is set, one cycle after the bit is set. A cause that
-is set and cleared in the same cycle stays set. CPL_ADDR, CPL_CYCLES and the
-tag read zero when the FIFO is empty, and CPL_POP on an empty FIFO has no
-effect.
+IRQ_STATUS AND IRQ_ENABLE is set. It follows IRQ_STATUS AND IRQ_ENABLE two
+cycles after the cycle in which either changes, which is a completion, a
+write-one-to-clear or an IRQ_ENABLE write. A cause that is set and cleared in
+the same cycle stays set. CPL_ADDR, CPL_CYCLES and the tag read zero when the
+FIFO is empty, and CPL_POP on an empty FIFO has no effect.
 
 3 Descriptor
 ============
@@ -164,6 +167,9 @@ descriptor that breaks any of the constraints below is invalid:
   twice the width;
 * no buffer (section 5) ends past 2^32.
 
+The map buffer must not overlap the left or the right frame buffer. This rule
+is not checked, and the result of a job that breaks it is undefined.
+
 4 Jobs
 ======
 
@@ -178,16 +184,19 @@ an idle engine therefore starts in the cycle after its push, and a queued job
 starts in the cycle after the completion record of the job before it. At the
 start the head descriptor is copied to the shadow and popped, and STATUS.BUSY
 rises. A job is active from that cycle up to the cycle its completion record
-is written, which it excludes. Writes to the staging registers during a job
-affect only later pushes.
+is written, which it excludes. A STATUS read whose first access cycle is a
+job's start cycle shows BUSY high and still counts the job as queued. One whose
+first access cycle is the completion cycle shows BUSY low and does not yet
+count the record. Writes to the staging registers during a job affect only
+later pushes.
 
 The engine reads both frames once, row by row, and writes the disparity map
 row by row, the even rows and the odd rows as two streams. The job ends when
-every write of the map has been acknowledged. A completion record then goes
-to the completion FIFO with the tag, the result, the first failing address
-and the job's cycle count, which is the number of cycles from the start cycle
-to the completion cycle, inclusive. The matching IRQ_STATUS bit is set in the
-same cycle.
+every write of the map has been acknowledged. Its completion record is written
+to the completion FIFO four cycles after the last B handshake, with the tag,
+the result, the first failing address and the job's cycle count, which is the
+number of cycles from the start cycle to the completion cycle, inclusive. The
+matching IRQ_STATUS bit is set in the same cycle.
 
 4.2 Results and failures
 ------------------------
@@ -205,9 +214,13 @@ Code   Result        Cause
 =====  ============  =========================================================
 
 An invalid job issues no memory traffic and writes its record six cycles
-after its start, so its cycle count is 7. A bus or window error ends the job: from the sixth cycle
-after the failing response no burst starts, the job waits for every
-outstanding burst (an issued write burst always completes its W beats),
+after its start, so its cycle count is 7.
+
+A bus or window error ends the job. An error response is latched two cycles
+after the R beat that carries it or after the B handshake, and an abort
+written up to and including that cycle ends the job ABORTED instead. From the
+sixth cycle after the failing response no burst starts. The job waits for
+every outstanding burst (an issued write burst always completes its W beats),
 clears the datapath and writes its record. The first failing address is the
 address of the burst that failed, or zero for DONE, INVALID and ABORTED, and
 later errors of the same job are ignored. A job that ends INVALID, BUS_ERROR
@@ -217,7 +230,9 @@ usual, because no stereo job reads another job's output.
 An abort written while a job is active ends that job ABORTED and empties the
 queue in the cycle of the write. The job drains as after an error and writes
 its record. An abort written while no job is active empties the queue and
-writes no record.
+writes no record. After an error or an abort, the record is written at most
+seven cycles after the job's last R beat or B handshake, or after the latch of
+the error or the abort write if that is later.
 
 4.3 Requests that meet
 ----------------------
@@ -235,10 +250,13 @@ push and abort in one CTRL write              the queue is emptied, then the
 abort in the completion cycle of a job        the record keeps its result, the
                                               queue is emptied, no record more
 abort and an error in the same cycle          the result is ABORTED
-a second abort while the job drains           no further effect
+a second abort while the job drains           the job stays ABORTED, and the
+                                              queue is emptied again
 abort while a failed job drains               the job keeps its error result,
                                               and the queue is emptied
-pop and a new record in the same cycle        both take effect
+pop and a new record in the same cycle        both take effect. A pop of an
+                                              empty FIFO has no effect, and
+                                              the record stays
 staging write during a job                    affects only later pushes
 reset                                         see section 6
 ============================================  =================================
