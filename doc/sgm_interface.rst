@@ -2,9 +2,9 @@
 .. sgm_interface.rst : stereo engine ports, registers, descriptor and jobs
 .. =============================================================================
 
-==========================================
+=============================================
 Sungrebe-OF Stereo Engine Interface Datasheet
-==========================================
+=============================================
 
 The stereo engine ``sgof_sgm_top`` turns a rectified pair of 8-bit frames
 into a disparity map by semi-global matching. Software queues jobs through an

@@ -821,9 +821,7 @@ once in each first pass, so the test fails if the job takes more line-fill
 beats than that.
 
 The bound of this job is 20,540 cycles, and the job takes 19,845, both as
-``make test`` (``cycles_64x64_three_levels``) prints them. The first
-bound of the datasheet, 19,131 cycles, left out terms that the breakdown
-below shows, and the test failed against it.
+``make test`` (``cycles_64x64_three_levels``) prints them.
 
 The breakdown below is a one-off measurement. It was taken once, with probes
 bound into the testbench of a local build, and no make target measured it:
