@@ -778,6 +778,17 @@ passing simulation, and the test fails if the script fails or is missing.
        pass; APB access in the first cycle after reset, every register at
        its reset value, no VALID for 200 cycles, then a checked job
      - ``reset_in_*``
+   * - Reset of one cycle in each pass kind
+     - twelve resets of one cycle, the pass kind in turn and the level and
+       cycle drawn from a named seed among the cycles with read and write
+       bursts outstanding in a reference run, which every run after a reset
+       repeats because the bus model is seeded again by the reset (read
+       latency 4, write latency 3, random ready); an APB read from the
+       first cycle after each reset with PREADY in the third, then a checked
+       job; on the builds 1280/8/3, 320/2/1 (first and later passes) and
+       1920/4/4
+     - ``reset_one_cycle``, ``reset_one_cycle_320``,
+       ``reset_one_cycle_1920``
    * - Endpoint error of the engine's flow
      - ``acc_translate``, ``acc_rotate``, ``acc_zoom``, ``acc_mixed`` at
        320x200, three levels, 16 iterations, word for word and against

@@ -2250,6 +2250,165 @@ module sgof_tb;
   endtask
 
   // ===========================================================================
+  // Tests: one-cycle resets
+  // ===========================================================================
+
+  localparam int OneCycleResets = 12;
+
+  typedef struct {
+    longint unsigned offset;
+    int              kind;
+    int              level;
+  } busy_cycle_t;
+
+  // Cycles of the reference run with read and write bursts outstanding, and
+  // the bursts and pass of the last reset cycle, seen at the falling edge
+  bit          busy_record  = 1'b0;
+  busy_cycle_t busy_cycles[$];
+  int unsigned reset_reads  = 0;
+  int unsigned reset_writes = 0;
+  int          reset_kind   = PassUnknown;
+  int          reset_level  = -1;
+
+  always @(negedge clk) begin : busy_monitor
+    busy_cycle_t entry;
+    if (!rst_n) begin
+      reset_reads  = u_mem.outstanding_reads();
+      reset_writes = u_mem.outstanding_writes();
+      reset_kind   = passes.size() != 0 ? passes[$].kind : PassUnknown;
+      reset_level  = passes.size() != 0 ? passes[$].level : -1;
+    end else if (busy_record && passes.size() != 0 && u_mem.outstanding_reads() != 0 &&
+                 u_mem.outstanding_writes() != 0) begin
+      entry.offset = u_mem.cycle - push_cycle;
+      entry.kind   = passes[$].kind;
+      entry.level  = passes[$].level;
+      busy_cycles.push_back(entry);
+    end
+  end
+
+  logic [31:0] reset_rng = 32'h1;
+
+  function automatic int unsigned reset_random(int unsigned bound);
+    reset_rng = reset_rng ^ (reset_rng << 13);
+    reset_rng = reset_rng ^ (reset_rng >> 17);
+    reset_rng = reset_rng ^ (reset_rng << 5);
+    return bound == 0 ? 0 : reset_rng % bound;
+  endfunction
+
+  function automatic string kind_name(int kind);
+    case (kind)
+      PassPyramid: return "pyramid pass";
+      PassFirst:   return "first pass";
+      PassLater:   return "later pass";
+      default:     return "no pass";
+    endcase
+  endfunction
+
+  // Reset of one cycle, an ID read from the first cycle after it with PREADY
+  // in the third, and the block idle
+  task automatic reset_one_cycle(string what);
+    /* verilator no_inline_task */
+    logic [31:0] data;
+    reset_dut(1);
+    reg_read(RegId, data);
+    if (data !== IdValue) $fatal(1, "%s: ID reads 0x%08h in the first access after reset", what, data);
+    if (apb_setup_cycle != reset_end_cycle || apb_first_cycle + apb_waits != reset_end_cycle + 2) begin
+      $fatal(1, "%s: first cycle after reset %0d, APB setup in cycle %0d and PREADY in cycle %0d", what,
+             reset_end_cycle, apb_setup_cycle, apb_first_cycle + apb_waits);
+    end
+    if (arvalid || awvalid || wvalid) $fatal(1, "%s: a VALID is high right after reset", what);
+    expect_status(1'b0, 1'b0, 0, 0, what);
+  endtask
+
+  // Resets of one cycle at points drawn from a named seed. A reference run
+  // after a reset while idle records the cycles with read and write bursts
+  // outstanding. Every later run starts the same way after its reset, so the
+  // bus model, seeded again by the reset, repeats the reference run, and
+  // each reset is placed on one of those cycles. The pass kind is taken in
+  // turn, the level and the cycle at random, and a reset is counted in the
+  // pass it falls in. A checked job follows.
+  task automatic test_reset_one_cycle();
+    /* verilator no_inline_task */
+    string           seed_name;
+    int              kinds[$];
+    int              levels[$];
+    int              hits[3];
+    int              kind;
+    int              level;
+    longint unsigned offsets[$];
+    longint unsigned offset;
+    load_case();
+    pass_watch = 1'b1;
+    if (!$value$plusargs("reset_seed=%s", seed_name)) $fatal(1, "test: +reset_seed=<name> is missing");
+    reset_rng = name_hash(seed_name);
+    if (reset_rng == 0) reset_rng = 32'h1;
+
+    reset_one_cycle("reset before the reference run");
+    busy_cycles.delete();
+    busy_record = 1'b1;
+    run_job("reference run");
+    busy_record = 1'b0;
+
+    // Pass kinds of the job, each with its busy cycles
+    if (PYR_LEVELS > 1) kinds.push_back(PassPyramid);
+    kinds.push_back(PassFirst);
+    for (int l = 0; l < int'(PYR_LEVELS); l++) begin
+      if (level_iters(desc, l) > NUM_STAGES) begin
+        kinds.push_back(PassLater);
+        break;
+      end
+    end
+    if (kinds[$] != PassLater) $fatal(1, "test: the case has no later pass");
+    foreach (kinds[k]) begin
+      if (busy_cycles.find_first_index(entry) with (entry.kind == kinds[k]).size() == 0) begin
+        $fatal(1, "reset: no cycle of a %s in the reference run has read and write bursts outstanding",
+               kind_name(kinds[k]));
+      end
+    end
+    $display("reset: %0d cycles of the reference run with read and write bursts outstanding", busy_cycles.size());
+    foreach (hits[k]) hits[k] = 0;
+    reset_one_cycle("reset after the reference run");
+
+    for (int point = 0; point < OneCycleResets; point++) begin
+      kind = kinds[point % kinds.size()];
+      levels.delete();
+      for (int l = 0; l < int'(PYR_LEVELS); l++) begin
+        if (busy_cycles.find_first_index(entry) with (entry.kind == kind && entry.level == l).size() != 0) begin
+          levels.push_back(l);
+        end
+      end
+      level   = levels[reset_random(levels.size())];
+      offsets.delete();
+      foreach (busy_cycles[i]) begin
+        if (busy_cycles[i].kind == kind && busy_cycles[i].level == level) offsets.push_back(busy_cycles[i].offset);
+      end
+      offset = offsets[reset_random(offsets.size())];
+
+      set_windows(desc, 1'b0);
+      write_desc(desc);
+      watch_start(desc);
+      push();
+      while (u_mem.cycle + 1 < push_cycle + offset) @(posedge clk);
+      watch_on = 1'b0;
+      reset_one_cycle($sformatf("reset %0d", point));
+
+      $display("reset %0d: %s, %0d cycles after the push, %0d reads and %0d writes outstanding", point,
+               pass_name(reset_kind, reset_level), offset, reset_reads, reset_writes);
+      if (reset_reads == 0 || reset_writes == 0) begin
+        $fatal(1, "reset %0d: the run did not repeat the reference run, whose %s had reads and writes outstanding %0d cycles after the push",
+               point, pass_name(kind, level), offset);
+      end
+      hits[reset_kind]++;
+    end
+
+    $display("reset: %0d in the pyramid pass, %0d in first passes and %0d in later passes", hits[PassPyramid],
+             hits[PassFirst], hits[PassLater]);
+    foreach (kinds[k]) if (hits[kinds[k]] == 0) $fatal(1, "reset: no reset fell in a %s", kind_name(kinds[k]));
+    poison_expected();
+    run_job("job after the one-cycle resets");
+  endtask
+
+  // ===========================================================================
   // Tests: single-cycle races, placed by cycle after reset
   // ===========================================================================
 
@@ -3276,6 +3435,7 @@ module sgof_tb;
       "back_to_back":        test_runs = 3;
       "reset_mid_traffic":   test_runs = 2;
       "reset_in_pass":       test_runs = 2;
+      "reset_one_cycle":     test_runs = OneCycleResets + 2;
       "push_at_start":       test_runs = 24;
       "irq_set_clear":       test_runs = 4;
       "apb_reset":           test_runs = 2;
@@ -3301,6 +3461,7 @@ module sgof_tb;
       "back_to_back":        test_back_to_back();
       "reset_mid_traffic":   test_reset_mid_traffic();
       "reset_in_pass":       test_reset_in_pass();
+      "reset_one_cycle":     test_reset_one_cycle();
       "register_map":        test_register_map();
       "apb_access":          test_apb_access();
       "apb_reset":           test_apb_reset();
