@@ -19,8 +19,9 @@ module sgof_dma_cmd_reg_chk
   a_one_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chan_valid |-> !port_ready);
 
+  // The cycle after a reset looks back into it, so the look-back waits a cycle
   a_taken_when_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) port_ready |-> $past(chan_ready));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && port_ready |-> $past(chan_ready));
 
   // A command waits unchanged until its channel takes it or a stop drops it
   a_held_stable :

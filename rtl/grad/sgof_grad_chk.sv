@@ -200,8 +200,9 @@ module sgof_grad_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || start || flush)
       rec_valid |-> rec_takes > rec_writes);
 
+  // The cycle after a reset looks back into it, so the look-back waits a cycle
   a_pass_end_counts :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $fell(
       head_run
   ) && !$past(
       flush

@@ -45,6 +45,7 @@ module sgof_iter_stage_chk
   logic [31:0] lead;
   logic [ 5:0] settled_q;
   logic        settled;
+  logic [ 4:0] reset_age_q;
   logic        level_pass;
   logic        real_in;
 
@@ -77,6 +78,15 @@ module sgof_iter_stage_chk
     end
   end
 
+  // Cycles since reset, up to the longest look-back
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      reset_age_q <= '0;
+    end else if (reset_age_q < 5'(RateProductDelay)) begin
+      reset_age_q <= reset_age_q + 5'd1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Beat order
   // ---------------------------------------------------------------------------
@@ -100,12 +110,13 @@ module sgof_iter_stage_chk
   // ---------------------------------------------------------------------------
   // RAM enables and flush
   // ---------------------------------------------------------------------------
-  // The RAMs see a beat in the cycle after it reaches the port
+  // The RAMs see a beat in the cycle after it reaches the port. The cycles
+  // after a reset look back into it, so each look-back waits out its reach.
   a_rows_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_ram_en |-> $past(in_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && rows_ram_en |-> $past(in_valid));
 
   a_rec_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ram_en |-> $past(in_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && rec_ram_en |-> $past(in_valid));
 
   // ---------------------------------------------------------------------------
   // Multiplier operand and product enables
@@ -113,38 +124,50 @@ module sgof_iter_stage_chk
   // Each enable may rise only for the centre pixel of a beat taken its delay
   // earlier, so the operands hold while no pixel is valid.
   a_avg_operand_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) avg_operand_en |-> $past(real_in, AvgOperandDelay));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(AvgOperandDelay) && avg_operand_en |-> $past(
+      real_in, AvgOperandDelay
+  ));
 
   a_avg_product_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) avg_product_en |-> $past(real_in, AvgProductDelay));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(AvgProductDelay) && avg_product_en |-> $past(
+      real_in, AvgProductDelay
+  ));
 
   a_grad_operand_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grad_operand_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(GradOperandDelay) && grad_operand_en |-> $past(
       real_in, GradOperandDelay
   ));
 
   a_grad_product_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grad_product_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(GradProductDelay) && grad_product_en |-> $past(
       real_in, GradProductDelay
   ));
 
   a_numer_operand_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) numer_operand_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(NumerOperandDelay) && numer_operand_en |-> $past(
       real_in, NumerOperandDelay
   ));
 
   a_numer_product_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) numer_product_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(NumerProductDelay) && numer_product_en |-> $past(
       real_in, NumerProductDelay
   ));
 
   a_rate_operand_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_operand_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(RateOperandDelay) && rate_operand_en |-> $past(
       real_in, RateOperandDelay
   ));
 
   a_rate_product_en_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rate_product_en |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      reset_age_q >= 5'(RateProductDelay) && rate_product_en |-> $past(
       real_in, RateProductDelay
   ));
 

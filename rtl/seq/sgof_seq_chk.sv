@@ -115,8 +115,11 @@ module sgof_seq_chk
   a_none_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy |-> (cfg.kind == PassNone));
 
+  // The cycle after a reset looks back into it, so look-backs wait a cycle
   a_cfg_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !start && (cfg.kind != PassNone) && ($past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !start && (cfg.kind != PassNone) && ($past(
       cfg.kind
   ) != PassNone) |-> $stable(
       cfg
@@ -146,7 +149,7 @@ module sgof_seq_chk
     )) || (!cmd_valid[c] && stop));
 
     a_no_command_in_stop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(cmd_valid[c]) |-> !stop);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $rose(cmd_valid[c]) |-> !stop);
 
     a_window_covers_command :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

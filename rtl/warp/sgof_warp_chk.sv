@@ -271,12 +271,13 @@ module sgof_warp_chk
 
   assign pass_complete = (out_count == (int'(width_last) + 1) * (int'(height_last) + 1));
 
+  // A start in a reset cycle is left from before the reset and opens no pass
   always_ff @(posedge clk_i) begin
     if (!rst_ni || pass_start || pass_flush) begin
       pix_x     <= 0;
       pix_y     <= 0;
       out_count <= 0;
-      pass_open <= pass_start && !pass_flush && (pass_cfg.kind == PassFirst);
+      pass_open <= rst_ni && pass_start && !pass_flush && (pass_cfg.kind == PassFirst);
     end else begin
       if (pix_fire) begin
         pix_x <= (pix_x == int'(width_last)) ? 0 : pix_x + 1;
