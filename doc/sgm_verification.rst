@@ -548,6 +548,12 @@ simulation from a random initial state. The testbench prints ``TB PASS`` only
 after every check of the test has passed, and any failed check ends the run
 with ``$fatal``.
 
+The bound checker modules of the RTL run in every simulation, and a failed
+assertion ends the run. A reset may last a single cycle, so every property
+that looks back with ``$past``, ``$stable``, ``$rose`` or ``$fell`` is held
+off until each cycle it reaches back to is out of reset.
+``reset_one_cycle`` drives such resets in running jobs.
+
 The testbench runs only descriptors that the build accepts. A case that breaks
 a rule of the Stereo Engine Interface Datasheet, section 3, for the build
 ends the run before reset, because such a job would end INVALID instead of
@@ -1001,27 +1007,9 @@ map word written once, which gives exactly 4 bytes per pixel at a width of
 5.3 Known issues
 ----------------
 
-The three ``sgm_reset_one_cycle*`` tests fail on the current checkers.
-``a_cfg_at_start`` of ``sgof_sgm_seq_chk`` fires in the first cycle after a
-one-cycle reset that follows a job, with the engine busy or idle, because it
-compares the job configuration with its value in the reset cycle.
-``a_taken_when_free`` of ``sgof_dma_cmd_reg_chk`` fires in the same cycle in
-``u_left_cmd``, ``u_right_cmd``, ``u_even_cmd`` and ``u_odd_cmd`` after a
-reset with a job running, because it looks back at the channel's ready in the
-reset cycle. The runs stop at ``a_cfg_at_start`` after the reference run.
-With both assertions changed to print in place of stopping, in a copy of the
-checkers that was not committed, all three tests pass and no other assertion
-fires.
-
-No other top-level test of the stereo engine fails on the current RTL. Five
-tests (``sgm_abort_mid_pair``, ``sgm_abort_queued``, ``sgm_abort_last_row``,
-``sgm_error_write_slverr_queued`` and ``sgm_error_write_decerr_queued``)
-first stopped at the census unit's assertion ``a_pixel_held`` when the flush
-of the drain came in the middle of a half. The datapath is specified to drop
-every slot at a flush, which ``a_flush_clears`` asserts, so the assertion was
-wrong and now ignores the cycle of a flush. With it the five tests pass. The
-quality test ``sgm_quality_320`` misses its mean-error figure on the box scene
-at 320x200 (section 3) and is listed as a known issue.
+No top-level test of the stereo engine fails on the current RTL except the
+quality test ``sgm_quality_320``, which misses its mean-error figure on the
+box scene at 320x200 (section 3) and is listed as a known issue.
 
 5.4 Limits of the top-level tests
 ---------------------------------

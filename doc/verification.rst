@@ -19,6 +19,12 @@ testbench. The top-level testbench runs whole jobs from case files written by
 the integer model and checks memory, completion records, registers and bus
 rules. No check uses the design as its reference.
 
+The bound checker modules of the RTL run in every simulation, and a failed
+assertion ends the run. A reset may last a single cycle, so every property
+that looks back with ``$past``, ``$stable``, ``$rose`` or ``$fell`` is held
+off until each cycle it reaches back to is out of reset.
+``reset_one_cycle`` drives such resets in every pass kind.
+
 The verification layers are listed below.
 
 .. list-table::
