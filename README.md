@@ -215,7 +215,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Item | State and reason |
 |---|---|
 | Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a four-beat line fill makes its round trip in at most the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
-| First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
+| First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. `reset_one_cycle` and `sgm_reset_one_cycle` (on three builds each) drive twelve one-cycle resets into running jobs with reads and writes outstanding, in every pass kind of the flow engine, read in the first cycle after each and check PREADY two cycles later, then match a job with the model. Their reset points lie on the timeline of a reference run, which later runs repeat because the bus model reseeds in reset. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
 | Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. The testbench's line-fill length rule was not tried on an altered copy of the testbench (verification plan, section 5.4). The stated worst case of a first pass is `max(R, 128) / 8 + 1` cycles per pixel at a fill round trip of R cycles (interface datasheet, section 7). `first_pass_rough_flash_1280` measures 3.81, 2.24 and 1.45 cycles per pixel at levels 0, 1 and 2 and checks each against the bound at the round trip it measured at the port plus the 6 cycles of the warp unit (21.62, 21.75 and 23.00), a lower bound of the stated round trip because a fill's wait for the AR channel is not seen at the port. |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
@@ -227,7 +227,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Layout | `make pnr` passes on the current RTL and constraint file for all nine units of the reduced build (microarchitecture, section 7.4). The gradient unit and the iteration stage missed hold at BC into a line RAM macro after two layouts each with the earlier settings, and again with the clock sink clusters and 10 ps margin of the DMA and warp units (by 2.50 and 1.76 ps), because the extraction after detailed routing took more than the margin from paths that met it on the estimates. Their second layouts with those settings repair hold once more after detailed routing, on the extracted parasitics, and pass (BC hold +4.67 and +5.06 ps). The pyramid unit, laid out again after its level-height fix, missed by 4.57 ps and passes with the same repair, at +0.02 ps, with no margin to spare. The repair runs in a block of the flow configuration that only these three units read; the DMA and warp units pass without it and were not laid out again, so no single setting has been shown to serve every unit with macros. The repair routes the touched nets with a second pass of the detailed router in the same session, which took 12 to 26 min per unit. The three layouts were routed from the placement and global routing of their first layouts of this configuration. DMA unit: WC +488.2/+29.8 ps, BC +656.2/+3.3 ps, 20.6 GB in detailed routing with six threads. Warp unit: WC +404.7/+27.5 ps, BC +1018.7/+2.0 ps, 18.7 GB with seven threads; nine of its 58 macro clock pins hang from tree buffers up to 56.4 um away. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | Stereo quality at 320x200 | `sgm_quality_320` measures the three quality figures of the bit-exact model on the four fixed scenes at 320x200 with NDISP 64, below the 1280x800 at which the targets are set. The box scene misses the mean-error figure (0.412 px against 0.35 px), because the left and upper paths carry the background's disparity up to six rows into the top of the box and the box's up to seven rows into the background below it. The test is listed in `dv/known_issues.txt`. Every scene meets all three targets at 1280x800 (`sgm_quality_1280`). |
 | Stereo window errors | A valid descriptor gives every stream a window that holds all of its rows, so no top-level test reaches WINDOW_ERROR. The window check of the channels is tested in the stereo DMA unit's tests (`sgm_window_error`) and by the flow engine's tests of the same channel modules. |
-| Stereo requests that meet | Abort and an error in one cycle, a push in the cycle a job starts with the queue full, a write-one-to-clear of IRQ_STATUS in the cycle its cause is set, and a pop with a new record are tested in the control unit tests against a stand-in of the DMA unit (`sgm_abort_sweep`, `sgm_push_at_start_sweep`, `sgm_irq`, `sgm_cpl_full`), not at the top level. Reset is tested at the top level during reads and during writes and in the first cycle after it, not in every APB cycle of a transfer. |
+| Stereo requests that meet | Abort and an error in one cycle, a push in the cycle a job starts with the queue full, a write-one-to-clear of IRQ_STATUS in the cycle its cause is set, and a pop with a new record are tested in the control unit tests against a stand-in of the DMA unit (`sgm_abort_sweep`, `sgm_push_at_start_sweep`, `sgm_irq`, `sgm_cpl_full`), not at the top level. Reset is tested at the top level during reads and during writes and in the first cycle after it, and in the setup, first and second access cycle of STATUS reads and TAG writes (`sgm_reset_one_cycle`), not in every APB cycle of every register. |
 | Stereo storage bounds | The aggregator's staging FIFOs hold 2G-1 = 15 words, of which at most 7 were seen, and the select unit's stores are sized for at least two groups per pixel and a drain of one word per clock. Assertions check both in every simulation, and no proof bounds them. |
 | Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
 | Stereo formal scope | The stereo proofs cover one geometry (32 wide, NDISP 32, so two groups a pixel) with data cut to free values, and check addresses, enables and order, not data. The covers `sgm_read_cover` and `sgm_select_cover` take 20 and 40 minutes and run only in `make formal_long`, outside CI; the select harness's cover does not reach the end of a job, which only `sgm_job_cover` of the aggregator harness shows. Larger groups, widths and staging depths are checked in simulation only. |
