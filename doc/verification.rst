@@ -672,6 +672,18 @@ measure how many cycles the design has to spare. The R path has the least
 to spare at a bus latency of one cycle, so ``bus_error_r_slverr_l2`` and
 ``bus_error_r_slverr_later_l0`` are also run at that latency.
 
+The bus model also checks that every burst lies in the rows of a buffer that
+its stream may use, and that WSTRB of every write beat is set on exactly the
+bytes inside the row. The invariant records of every level start at the work
+base with the level's own stride (Sungrebe-OF Interface Datasheet, section
+5.2), so their addresses cannot tell the levels apart. A records burst is
+therefore checked against the records of the level of the pass in progress
+only. The model takes that level from the last read of a buffer that belongs
+to one level (new frame, new pyramid level, I1, flow or coarse flow). This
+level is right for every records write, because a pass reads its inputs
+before its first write and starts only after every write of the pass before
+it has been acknowledged (Sungrebe-OF Interface Datasheet, section 4.1).
+
 With ``+flow_dump=<file>`` the testbench writes the level-0 flow of the last
 job, read back from memory, one pixel a line in raster order as eight hex
 digits (v in bits 31:16, u in bits 15:0). A test line with ``post=<args>``
@@ -702,6 +714,10 @@ passing simulation, and the test fails if the script fails or is missing.
      - PYR_LEVELS 1 to 4, MAX_WIDTH 320, 1280, 1920, 16x16 coarsest level,
        counts not a multiple of NUM_STAGES
      - ``levels_*``, ``max_width_*``, ``iters_not_multiple_of_*``
+   * - Records of every level from the work base
+     - 121x121, four levels, five iterations on the 1920/4/4 build, so that
+       the records rows of the levels end at different columns
+     - ``levels_4_width_121``
    * - Flow outside the frame, saturated flow
      - ``edge_out``, ``ramp_offset``, ``faint_offset``
      - ``flow_outside_frame``, ``flow_saturated``

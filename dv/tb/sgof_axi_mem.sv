@@ -89,6 +89,8 @@ module sgof_axi_mem
     logic [32:0] stride;
     int unsigned rows;
     int unsigned row_bytes;
+    int          level;
+    bit          shared;
   } region_t;
 
   // ===========================================================================
@@ -132,6 +134,11 @@ module sgof_axi_mem
   bit          trace  = 1'b0;
   bit          win_on = 1'b0;
   region_t     regions[$];
+
+  // Level of the pass in progress, taken from its last read of a region of
+  // one level. Regions whose rows other levels reuse match only in their own
+  // level, because their addresses cannot tell the levels apart.
+  int          pass_level = -1;
 
   // 16-byte words; bytes never written read as PoisonByte
   logic [AxiDataW-1:0] mem[bit [28:0]];
@@ -198,10 +205,12 @@ module sgof_axi_mem
 
   function automatic void win_clear();
     regions.delete();
+    pass_level = -1;
   endfunction
 
   function automatic void win_add(string name, int unsigned dirs, int unsigned ids, logic [32:0] start,
-                                  logic [32:0] stride, int unsigned rows, int unsigned row_bytes);
+                                  logic [32:0] stride, int unsigned rows, int unsigned row_bytes,
+                                  int level = -1, bit shared = 1'b0);
     region_t r;
     r.name      = name;
     r.dirs      = dirs;
@@ -210,6 +219,8 @@ module sgof_axi_mem
     r.stride    = stride;
     r.rows      = rows;
     r.row_bytes = row_bytes;
+    r.level     = level;
+    r.shared    = shared;
     regions.push_back(r);
   endfunction
 
@@ -282,6 +293,7 @@ module sgof_axi_mem
     foreach (regions[i]) begin
       if ((regions[i].dirs & dir) == 0) continue;
       if (dir == DirRead && ((regions[i].ids >> id) & 1) == 0) continue;
+      if (regions[i].shared && regions[i].level != pass_level) continue;
       if (addr < regions[i].start) continue;
       offset = addr - regions[i].start;
       row    = offset / regions[i].stride;
@@ -312,8 +324,10 @@ module sgof_axi_mem
     if (win_on) begin
       region = find_region(dir, id, addr, bytes);
       if (region < 0) begin
-        $fatal(1, "axi %s: burst id %0d at 0x%09h, %0d bytes, lies in no row of the job's buffers",
-               ch, id, addr, bytes);
+        $fatal(1, "axi %s: burst id %0d at 0x%09h, %0d bytes, lies in no row of the job's buffers%s",
+               ch, id, addr, bytes, pass_level < 0 ? "" : $sformatf(" in a pass of level %0d", pass_level));
+      end else if (dir == DirRead && regions[region].level >= 0 && !regions[region].shared) begin
+        pass_level = regions[region].level;
       end
     end
   endfunction
@@ -366,6 +380,7 @@ module sgof_axi_mem
       prev_awvalid <= 1'b0;
       prev_arvalid <= 1'b0;
       prev_wvalid  <= 1'b0;
+      pass_level   = -1;
       r_serial     = 0;
       rng_aw       = seed_for(0);
       rng_w        = seed_for(1);

@@ -445,11 +445,15 @@ module sgof_tb;
 
   function automatic void add_region(string name, int unsigned dirs, int unsigned ids,
                                      longint unsigned start, longint unsigned stride,
-                                     int unsigned rows, int unsigned row_bytes);
-    u_mem.win_add(name, dirs, ids, 33'(start), 33'(stride), rows, row_bytes);
+                                     int unsigned rows, int unsigned row_bytes, int level,
+                                     bit shared = 1'b0);
+    u_mem.win_add(name, dirs, ids, 33'(start), 33'(stride), rows, row_bytes, level, shared);
   endfunction
 
-  // Every stream of the job may touch only the rows of its own buffer
+  // Every stream of the job may touch only the rows of its own buffer. The
+  // records of all levels start at the work base, so each region is tagged
+  // with the level of the passes that read it and the bus model checks
+  // records against the level of the pass in progress.
   function automatic void set_windows(desc_t d, bit keep);
     longint unsigned start;
     longint unsigned stride;
@@ -461,23 +465,29 @@ module sgof_tb;
 
     new_region(d, 0, start, stride, rows, row_bytes);
     add_region("new frame", DirRead, desc_pyramid_only(d) ? 'b001 : PYR_LEVELS > 1 ? 'b101 : 'b100, start,
-               stride, rows, row_bytes);
+               stride, rows, row_bytes, 0);
     for (int unsigned l = 1; l < PYR_LEVELS; l++) begin
       new_region(d, l, start, stride, rows, row_bytes);
       add_region($sformatf("new pyramid level %0d", l), desc_pyramid_only(d) ? DirWrite :
-                 DirWrite | DirRead, 'b100, start, stride, rows, row_bytes);
+                 DirWrite | DirRead, 'b100, start, stride, rows, row_bytes, l);
     end
     if (desc_pyramid_only(d)) return;
 
     for (int unsigned l = 0; l < PYR_LEVELS; l++) begin
       i1_region(d, l, start, stride, rows, row_bytes);
-      add_region($sformatf("I1 level %0d", l), DirRead, 'b001, start, stride, rows, row_bytes);
+      add_region($sformatf("I1 level %0d", l), DirRead, 'b001, start, stride, rows, row_bytes, l);
       flow_region(d, l, start, stride, rows, row_bytes);
-      add_region($sformatf("flow level %0d", l), DirRead | DirWrite, l == 0 ? 'b001 : 'b011, start,
-                 stride, rows, row_bytes);
+      add_region($sformatf("flow level %0d", l), DirRead | DirWrite, 'b001, start, stride, rows, row_bytes,
+                 l);
+
+      // coarse flow, read by the first pass of the next finer level
+      if (l > 0) begin
+        add_region($sformatf("flow level %0d as coarse flow", l), DirRead, 'b010, start, stride, rows,
+                   row_bytes, l - 1);
+      end
       add_region($sformatf("records level %0d", l), DirRead | DirWrite, 'b010, d[DWorkBase],
                  r16(8 * level_dim(desc_width(d), l)), level_dim(desc_height(d), l),
-                 8 * level_dim(desc_width(d), l));
+                 8 * level_dim(desc_width(d), l), l, 1'b1);
     end
   endfunction
 
