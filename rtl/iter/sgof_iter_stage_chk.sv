@@ -110,13 +110,14 @@ module sgof_iter_stage_chk
   // ---------------------------------------------------------------------------
   // RAM enables and flush
   // ---------------------------------------------------------------------------
-  // The RAMs see a beat in the cycle after it reaches the port. The cycles
-  // after a reset look back into it, so each look-back waits out its reach.
+  // The RAMs see a beat in the cycle after it reaches the port. A reset
+  // drops every beat in flight, so no enable may rise within a look-back's
+  // reach of one.
   a_rows_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && rows_ram_en |-> $past(in_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rows_ram_en |-> $past(rst_ni && in_valid));
 
   a_rec_ram_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && rec_ram_en |-> $past(in_valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_ram_en |-> $past(rst_ni && in_valid));
 
   // ---------------------------------------------------------------------------
   // Multiplier operand and product enables
@@ -125,49 +126,49 @@ module sgof_iter_stage_chk
   // earlier, so the operands hold while no pixel is valid.
   a_avg_operand_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(AvgOperandDelay) && avg_operand_en |-> $past(
+      avg_operand_en |-> reset_age_q >= 5'(AvgOperandDelay) && $past(
       real_in, AvgOperandDelay
   ));
 
   a_avg_product_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(AvgProductDelay) && avg_product_en |-> $past(
+      avg_product_en |-> reset_age_q >= 5'(AvgProductDelay) && $past(
       real_in, AvgProductDelay
   ));
 
   a_grad_operand_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(GradOperandDelay) && grad_operand_en |-> $past(
+      grad_operand_en |-> reset_age_q >= 5'(GradOperandDelay) && $past(
       real_in, GradOperandDelay
   ));
 
   a_grad_product_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(GradProductDelay) && grad_product_en |-> $past(
+      grad_product_en |-> reset_age_q >= 5'(GradProductDelay) && $past(
       real_in, GradProductDelay
   ));
 
   a_numer_operand_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(NumerOperandDelay) && numer_operand_en |-> $past(
+      numer_operand_en |-> reset_age_q >= 5'(NumerOperandDelay) && $past(
       real_in, NumerOperandDelay
   ));
 
   a_numer_product_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(NumerProductDelay) && numer_product_en |-> $past(
+      numer_product_en |-> reset_age_q >= 5'(NumerProductDelay) && $past(
       real_in, NumerProductDelay
   ));
 
   a_rate_operand_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(RateOperandDelay) && rate_operand_en |-> $past(
+      rate_operand_en |-> reset_age_q >= 5'(RateOperandDelay) && $past(
       real_in, RateOperandDelay
   ));
 
   a_rate_product_en_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reset_age_q >= 5'(RateProductDelay) && rate_product_en |-> $past(
+      rate_product_en |-> reset_age_q >= 5'(RateProductDelay) && $past(
       real_in, RateProductDelay
   ));
 

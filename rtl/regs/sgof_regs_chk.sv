@@ -84,9 +84,9 @@ module sgof_regs_chk
   a_fail_in_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fail_in |-> active_q && !record_valid);
 
-  // The cycle after a reset looks back into it, so the look-back waits a cycle
+  // No abort leaves in the cycle after a reset
   a_abort_in_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && abort |-> $past(job_active));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort |-> $past(rst_ni && job_active));
 
   // The sequencer aborts only on an abort from here
   a_abort_result :

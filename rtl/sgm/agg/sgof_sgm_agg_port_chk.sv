@@ -82,13 +82,10 @@ module sgof_sgm_agg_port_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) read_i |-> !read_staged)
   else $error("read of address %0h while its word is still staged", read_addr_i);
 
-  // Enables only for a read or a staged word. The first clock after a reset
-  // would look back into it, so the check waits a clock.
+  // Enables only for a read or a staged word out of reset
   a_enable_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && part_en != '0 |-> $past(
-      read_i || stage_count != '0
+  assert property (@(posedge clk_i) disable iff (!rst_ni) part_en != '0 |-> $past(
+      rst_ni && (read_i || stage_count != '0)
   ))
   else $error("RAM enabled with no read and no staged word");
 

@@ -40,12 +40,10 @@ module sgof_sgm_census_chk
   // ---------------------------------------------------------------------------
   // Step layout
   // ---------------------------------------------------------------------------
-  // The first clock after a reset would look back into it, so the check waits a clock.
+  // No slot leaves in the clock after a reset
   a_slot_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && out_valid |-> $past(
-      step_active
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid |-> $past(
+      rst_ni && step_active
   ) && (out_slot.row_b == $past(
       step_half_b
   )) && (out_slot.group == $past(

@@ -45,13 +45,9 @@ module sgof_sgm_regs_chk
   a_ready_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
 
-  // The cycle after a reset looks back into it, so look-backs wait a cycle
+  // An access cycle in reset gets no PREADY, so the look-back takes rst_ni in
   a_ready_in_access :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && pready_o |-> $past(
-      psel_i && penable_i
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> $past(rst_ni && psel_i && penable_i));
 
   // PSLVERR is formed a cycle ahead and must match the push as it acts
   a_write_response :
