@@ -1089,8 +1089,7 @@ CPU time, and 148 to 164 s on the loaded build machine.
 set, and every test of that testbench with the same parameters runs on it. A
 ``-G`` value equal to the default of the top module is dropped before the
 build, so such a test shares the default model. The lists of ``make test``
-now hold 366 tests (2 model checks, 224 unit tests and 140 top-level tests)
-and need 42 models, no two of them alike. The Verilator runtime objects
+of both engines hold 528 tests and need 54 models, no two of them alike. The Verilator runtime objects
 depend only on the build options, so the first build compiles them and every
 later build of the same options takes them over. The models carry the
 coverage points of section 6.3, and ``make coverage`` takes their runs
@@ -1154,10 +1153,10 @@ full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
 ``acc_*_320x200`` tests give the figures of sections 5.4, 4.2 and 4.3.
 
 The latest timed run of the checks is a ``.ci/run`` of the current RTL and
-testbench on a clean clone with an empty HOME, which passed in 26.0 min on
-the 8-core build machine, with a ``make gate`` run beside it for its first
-14 min and no layout. Its steps are listed below. After it only the
-documents changed.
+testbench on a clean clone with an empty HOME, pinned with ``taskset`` to six
+of the eight cores of the build machine, so that ``nproc`` gave 6, with a
+second run pinned to the other two cores beside it. Its steps are listed
+below.
 
 .. list-table::
    :header-rows: 1
@@ -1167,128 +1166,36 @@ documents changed.
      - Measured
      - Result
    * - ``make lint``
-     - 30 s
+     - 23 s
      - passed
    * - ``make elab``
-     - 50 s
+     - 48 s
      - passed
    * - ``make test``
-     - 847 s; 42 model builds of 2,634 s and 366 runs of 3,203 s summed
-       over eight workers
-     - 366 passed, 0 failed
+     - 620 s; 54 model builds of 1,218 s and 528 runs of 1,965 s summed
+       over six workers
+     - 527 passed, 0 failed, and ``sgm_quality_320`` failed as a listed
+       known issue
    * - ``make coverage``
-     - 10 s
-     - 31 passed
+     - 8 s
+     - 31 and 4 passed
    * - ``make formal``
-     - 315 s
-     - 13 passed
+     - 768 s
+     - 24 passed
    * - ``make mutants``
-     - 289 s
-     - 30 passed
+     - 369 s
+     - 30 and 30 passed
 
 The project aims at about ten minutes for ``make lint``, ``make elab`` and
 ``make test`` together, about half an hour more for ``make coverage``,
 ``make formal`` and ``make mutants`` together, and the whole of CI within two
-hours on a 2-core machine. In the run above the first three took 15.5 min and
-miss their aim, and the other three took 10.2 min together, inside theirs on
-this machine. An earlier run of the same RTL and testbench, beside three
-unit layouts at low priority, took 29.1 min (test 762 s). A ``.ci/run`` of
-that earlier commit was also pinned to two
-cores with ``taskset``, so that ``nproc`` gave 2 and every step ran two
-workers, while unit layouts ran on the other six cores. It passed in
-50.5 min: lint 24 s, elab 53 s, test 1,859 s (366 passed), coverage 11 s,
-formal 382 s and mutants 700 s, inside the two hours allowed on a 2-core
-machine. The two cores were not a separate machine, so memory and cache
-were shared with the layouts. An earlier CI run, beside four unit
-layouts in detailed routing, took 53.6 min, with 1,423 s for ``make test``.
-
-The steps below are an earlier measurement, made one after another in one
-clone on the build machine (eight cores, shared), with ``JOBS=2``, while
-layout runs and other simulations held the load average between 15 and 25.
-The lists then held 355 tests of ``make test`` on 41 models. The CPU time of
-``make test`` was 4,572 s (user and system), so the two workers held about
-1.2 cores on average. ``make formal`` and ``make mutants`` were not run in
-that measurement, because neither had changed. No step was measured on a
-2-core machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 25 45
-
-   * - Step
-     - Measured
-     - Result
-   * - ``make lint``
-     - 49 s
-     - ``lint: passed``
-   * - ``make elab``
-     - 118 s
-     - ``elab: passed``
-   * - ``make test``, 41 model builds
-     - 3,119 s summed, the last done at 1,566 s
-     - every build passed
-   * - ``make test``, 355 test runs
-     - 4,494 s summed
-     - ``test: 354 passed, 1 failed``
-   * - ``make test`` in all
-     - 3,820 s (63 min 40 s)
-     - ``model_self_check`` failed because the Python of the clone had no
-       SciPy, and passed in 13 s once SciPy was installed as ``.ci/run``
-       installs it
-   * - ``make coverage`` on the recorded runs
-     - 19 s
-     - ``coverage: 31 passed, 0 failed``, all 353 runs taken from
-       ``make test``
-
-Summed over the models, the builds took 3,119 s, against 4,873 s in the
-last measured run before the change, which ran under ``nice -n 15`` at a load
-average of 19 to 32. The top-level models took 940 s, against 2,265 s. The
-loads differ, so the CPU times of the default model above are the firmer
-comparison. The share of the builds by testbench is given below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Testbench
-     - Models
-     - Build time, summed
-   * - ``sgof_ctrl_tb``
-     - 13
-     - 1,032 s, 55 to 95 s each
-   * - ``sgof_tb`` (top level)
-     - 6
-     - 940 s, 117 to 179 s each
-   * - ``sgof_pyr_tb``
-     - 6
-     - 384 s
-   * - ``tb_sgof_warp``
-     - 3
-     - 246 s
-   * - every other testbench
-     - 13
-     - 517 s
-
-The slowest tests of that run are listed below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Test
-     - Run time
-   * - ``max_width_1920``
-     - 432 s
-   * - ``warp_rotate_cycles``
-     - 344 s
-   * - ``first_pass_rough_flash_1280``
-     - 274 s
-   * - ``model_accuracy``
-     - 217 s
-   * - ``acc_mixed_320x200``, ``acc_zoom_320x200``
-     - 190 s, 178 s
-   * - ``acc_translate_320x200``, ``acc_rotate_320x200``
-     - 160 s, 159 s
+hours on a 2-core machine. In the run above the first three took 11.5 min,
+just past their aim, and the other three took 19.1 min. The run on the other two cores, where ``nproc`` gave 2 and every step ran
+two workers, passed in 60.1 min: lint 18 s, elab 43 s, test 1,511 s,
+coverage 8 s, formal 1,259 s and mutants 763 s, with the same results. It
+is inside the two hours allowed on a 2-core machine, but the two cores were
+not a separate machine, so memory and cache were shared with the six-core
+run for its first 31 min.
 
 5.6 APB timing and requests placed by cycle
 -------------------------------------------

@@ -232,5 +232,5 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
 | Stereo formal scope | The stereo proofs cover one geometry (32 wide, NDISP 32, so two groups a pixel) with data cut to free values, and check addresses, enables and order, not data. The covers `sgm_read_cover` and `sgm_select_cover` take 20 and 40 minutes and run only in `make formal_long`, outside CI; the select harness's cover does not reach the end of a job, which only `sgm_job_cover` of the aggregator harness shows. Larger groups, widths and staging depths are checked in simulation only. |
 | Stereo DMA glue | The stereo DMA unit instantiates the flow engine's channel, arbiter and error modules, but its AXI glue (AR and AW arbitration, W order, B and R routing, reset gating) repeats about 200 lines of the flow engine's DMA top module, and its register unit repeats about 30 lines of the flow engine's APB timing. A shared module would change the flow engine's DMA and register units, so it was left for after the release. |
-| CI time | The last `.ci/run`, on a clean clone with an empty HOME of commit f9e389d (after which only the documents changed), passed in 31 min on the 8-core build machine with nothing else running: lint 20 s, elab 58 s, test 527 s (520 passed, 0 failed; `sgm_quality_320` failed as a listed known issue), coverage 10 s (31 passed for the flow engine; 4 passed for the stereo engine, lines 99.33 % and branch arms 99.30 %), formal 887 s (24 passed, of which the stereo line proof took 786 s and the stereo job cover 857 s), mutants 325 s (30 passed in each table). Lint, elab and test took 10.1 min, just past their ten-minute aim. The stereo engine has not been run on a 2-core machine. An earlier run of the flow engine alone, pinned to two cores, took 50.5 min. The stereo proofs take about 2,000 s of CPU time in two jobs of at most 860 s each, and the stereo tests and mutants about 15 min of CPU time more, so a 2-core run is estimated at 80 to 100 min, inside the two hours but not measured. |
+| CI time | A `.ci/run` of the current RTL and testbench, on a clean clone with an empty HOME pinned to six of the eight cores of the build machine, passed in 30.6 min: lint 23 s, elab 48 s, test 620 s (527 passed, 0 failed; `sgm_quality_320` failed as a listed known issue), coverage 8 s (flow engine lines 98.97 % and branch arms 99.09 %, stereo engine 99.33 % and 99.30 %), formal 768 s (24 passed), mutants 369 s (30 passed in each table). Lint, elab and test took 11.5 min, past their ten-minute aim. A second run of the same commit, pinned to the other two cores so that `nproc` gave 2, passed in 60.1 min with the same results (lint 18 s, elab 43 s, test 1,511 s, coverage 8 s, formal 1,259 s, mutants 763 s), inside the two hours allowed on a 2-core machine. The two cores were not a separate machine, so memory and cache were shared with the six-core run for its first 31 min. |
 
