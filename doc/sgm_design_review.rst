@@ -12,8 +12,9 @@ Sungrebe-OF Stereo Engine Design Review
 The stereo architecture was reviewed before design work, from the
 requirements and the plan alone, by working ordinary operation, limits,
 errors, mode changes and the budgets through concrete cases. Only faults that
-a case could show were kept. The findings, their fixes and the test or run
-that covers each are listed below.
+a case could show were kept (SR-1 to SR-5). Faults found later in the design
+by simulation are listed with them, from SR-6 on. The findings, their fixes
+and the test or run that covers each are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -84,3 +85,16 @@ that covers each are listed below.
      - The rule is dropped, and the algorithm document gives the reason.
      - ``make test``: ``sel_den_one`` (fails unless pixels with a
        denominator of one are reached)
+   * - SR-6
+     - A 96x10 job at NDISP 32 on an idle engine, with CTRL.ABORT written in
+       the cycle in which the DMA unit takes the last of the four channel
+       commands (six cycles after the start). The sequencer cancelled the
+       datapath start but still loaded the new datapath configuration, so
+       the configuration changed in a cycle with no start, which its checker
+       forbids.
+     - medium
+     - A failure holds the configuration as well as cancelling the start, so
+       the configuration changes only with the start.
+     - ``make test``: ``sgm_abort_issue`` (an abort in each cycle from three
+       to twelve cycles after the start, with the checkers on, then a job
+       matched with the model)

@@ -230,6 +230,10 @@ Error or abort in cycle E      stop from E+1, flush after idle is seen,
                                record at E+5 at the earliest
 =============================  ==============================================
 
+The datapath configuration is loaded only with the datapath start. A failure
+in the cycle in which the last command is taken cancels that start, and the
+configuration keeps its value.
+
 6 Synthesis
 ===========
 

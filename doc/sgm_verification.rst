@@ -794,6 +794,15 @@ default build for ``dv/sgm/tb/tests_perf.txt``.
        reference's CPL_CYCLES, the map matches and the second job is dropped
        without a burst. After, the first ends DONE and the second, which
        started in that cycle, ends ABORTED
+   * - ``abort_issue``
+     - an abort written in each cycle from the third to the twelfth after the
+       start of a job on an idle engine, across the field checks, the cycle
+       in which the last channel command is taken and the first bursts. Each
+       run ends ABORTED with its record at most seven cycles after the later
+       of the abort write and the last R beat or B handshake, irq_o rises
+       one or two cycles after the completion cycle, and no burst starts
+       after the quiet window. Some runs but not all must make bursts. A
+       second job then runs DONE and matches the model
    * - ``abort_idle``
      - an abort with nothing queued changes nothing. Two jobs queued behind a
        full completion FIFO are dropped by an abort with no record, no
@@ -913,6 +922,9 @@ The test lines are listed below.
    * - Abort at the job end and while idle
      - 32x8 jobs at NDISP 32
      - ``sgm_abort_edge``, ``sgm_abort_idle``
+   * - Abort around the end of command issue
+     - a 96x10 job at NDISP 32, then a 64x9 job at NDISP 48
+     - ``sgm_abort_issue``
    * - Staging writes and reset
      - a 200x16 job at NDISP 64, then 96x12 or 80x9, and a write latency of
        200 for the reset during writes

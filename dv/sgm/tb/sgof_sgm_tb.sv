@@ -1952,6 +1952,72 @@ module sgof_sgm_tb;
     check_stray_words("abort edge");
   endtask
 
+  // An abort in each cycle from the third to the twelfth after the start of
+  // a job on an idle engine, which spans the field checks, the issue of the
+  // four channel commands and the datapath start. Each run ends ABORTED with
+  // its record at most seven cycles after the later of the abort and the
+  // last R beat or B handshake, and the second job then runs to its end.
+  // The bound checkers stay on throughout.
+  localparam int unsigned IssueFirst = 3;
+  localparam int unsigned IssueLast = 12;
+
+  task automatic test_abort_issue();
+    job_t            job;
+    string           what;
+    longint unsigned start;
+    longint unsigned target;
+    longint unsigned completion;
+    longint unsigned last_end;
+    longint unsigned bound;
+    int unsigned     with_traffic;
+    if (jobs.size() != 2) $fatal(1, "abort at issue: the case needs two jobs");
+    if (poll_mode) $fatal(1, "abort at issue: the test finds the record by irq_o and cannot poll");
+    job = jobs[0];
+    u_mem.win_clear();
+    add_windows(job);
+    write_staging(job);
+    with_traffic = 0;
+    for (int unsigned k = IssueFirst; k <= IssueLast; k++) begin
+      what = $sformatf("abort in start cycle + %0d", k);
+      poison_map(job);
+      bus_log_clear();
+      irq_rise_armed = 1'b1;
+      push();
+      start  = push_cycle + 1;
+      target = start + k;
+      ctrl_write_in_cycle(CtrlAbort, target, what);
+      u_mem.quiet_from_ext = target + u_mem.quiet_slack;
+      wait_record();
+      expect_idle_bus(what);
+      expect_status(1'b0, 0, 1, what);
+      expect_record(job.tag, ResAborted, 32'h0, what);
+      expect_empty_fifo(what);
+      jobs_open  = 1'b0;
+      completion = push_cycle + cpl_cycles;
+      if (target >= completion) $fatal(1, "%s: the job ended in cycle %0d, before the abort", what, completion);
+      last_end = 0;
+      foreach (burst_ends[i]) if (burst_ends[i].cycle > last_end) last_end = burst_ends[i].cycle;
+      if (burst_starts.size() != 0) with_traffic++;
+      bound = (last_end > target ? last_end : target) + 7;
+      if (completion > bound) begin
+        $fatal(1, "%s: record in cycle %0d, last R beat or B handshake in cycle %0d, bound %0d", what,
+               completion, last_end, bound);
+      end
+      $display("%s: %0d bursts, last end in cycle %0d, abort in cycle %0d, completion cycle %0d", what,
+               burst_starts.size(), last_end, target, completion);
+      check_irq_delay(completion, what);
+      clear_irq(32'h4, what);
+      u_mem.quiet_from_ext = 0;
+    end
+    if (with_traffic == 0 || with_traffic == IssueLast - IssueFirst + 1) begin
+      $fatal(1, "abort at issue: %0d of %0d runs made bursts, the sweep must span the first burst",
+             with_traffic, IssueLast - IssueFirst + 1);
+    end
+
+    run_job(1, "abort at issue, job after the aborts");
+    check_stray_words("abort at issue");
+  endtask
+
   // Fill the completion FIFO with runs of one job, then queue more behind it
   task automatic fill_records(job_t job, int unsigned first_tag, int unsigned queued, string what);
     write_staging(job);
@@ -2470,6 +2536,7 @@ module sgof_sgm_tb;
       "error_queued":    test_runs = 2;
       "abort_point":     test_runs = 2;
       "abort_edge":      test_runs = 5;
+      "abort_issue":     test_runs = IssueLast - IssueFirst + 2;
       "abort_idle":      test_runs = 13;
       "reset_traffic":   test_runs = 2;
       "reset_one_cycle": test_runs = ResetPoints + 3;
@@ -2492,6 +2559,7 @@ module sgof_sgm_tb;
       "error_queued":    test_error_queued();
       "abort_point":     test_abort_point();
       "abort_edge":      test_abort_edge();
+      "abort_issue":     test_abort_issue();
       "abort_idle":      test_abort_idle();
       "staging":         test_staging_rewrite();
       "reset_traffic":   test_reset_traffic();

@@ -378,11 +378,14 @@ module sgof_sgm_seq
     endcase
 
     // Abort wins over an error of the same cycle. Commands not yet taken are
-    // withdrawn, because the DMA refuses commands under stop.
+    // withdrawn, because the DMA refuses commands under stop. A start that
+    // the failure cancels leaves the datapath configuration as it was, which
+    // changes only with the start.
     if (fail_now) begin
       state_d     = SeqStop;
       step_d      = '0;
       start_d     = 1'b0;
+      cfg_d       = cfg_q;
       cmd_valid_d = '0;
       done_wait_d = '0;
       if (abort_now) begin
