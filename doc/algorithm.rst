@@ -308,7 +308,8 @@ perf_rotate_4deg   no         0.0193  2.5983  0.0118      0.8390     28.167
 
 Every scene of the fixed set meets both targets, with a largest maximum of
 0.142 px on ``acc_zoom``, where the 8-bit levels gave 0.56 to 1.08 px
-(section 4.2). The floor is not a lower bound pixel by pixel: it rounds the
+(section 4.2). The maximum target is met on these four scenes, not on every
+texture: see the end of this section. The floor is not a lower bound pixel by pixel: it rounds the
 flow half up after every iteration, where the engine dithers, and its maximum
 lies above the model's on ``acc_translate``, ``acc_rotate`` and
 ``perf_translate``. ``perf_translate`` (1.7 px of motion) also meets both
@@ -323,6 +324,37 @@ solution against the true motion is not in the table, but it can differ from
 Truth by no more than the Mean column, so the float64 solution itself is
 about as far from the true motion, and the integer model follows a poorly
 conditioned solution.
+
+The same four motions were run on twelve other textures by ``make perf``
+(``accuracy_textures``, which runs ``dv/model/accuracy.py --textures 12``),
+with the texture and noise seeds ``texture-sN`` and ``noise-sN`` for N from 0
+to 11 and every other setting of the fixed set. The mean stays between 0.0048
+and 0.0051 px in all 48 scenes. The maximum passes 0.25 px in 8 of them:
+
+===============  ======  ==========  =========
+Motion           Seed N  Max         Floor max
+===============  ======  ==========  =========
+acc_translate    5       0.3442      0.2957
+acc_translate    6       0.2823      0.3372
+acc_translate    10      0.4826      0.3058
+acc_translate    11      0.2887      0.1328
+acc_rotate       0       0.2510      0.1654
+acc_rotate       1       0.6431      0.6275
+acc_mixed        4       0.2991      0.1384
+acc_mixed        7       0.2641      0.1824
+===============  ======  ==========  =========
+
+``acc_zoom`` stays under the limit with every seed (largest maximum
+0.1864 px). Every pixel over the limit lies within 8 px of the frame border:
+the largest maximum with an 8 px border left out is 0.0405 px. At the border
+the brightness constraint is poorly conditioned, and the float64 solution
+itself is 5.7 to 18.6 px from the true motion at its worst pixel in these
+scenes. The quantization floor alone passes 0.25 px in five of the 48 scenes
+(the four marked above with a floor over 0.25 px, and ``acc_mixed`` with
+seed 9 at 0.2619 px), so rounding the flow to the 7 fraction bits that the
+requirements fix is enough to miss the maximum at such pixels. The miss is
+listed among the known issues of the README. The targets and the fixed set
+are unchanged.
 
 The motion range was measured with the model by ``make perf``
 (``motion_range``, which runs ``dv/model/accuracy.py --motion-range``). It runs the

@@ -561,6 +561,14 @@ The accuracy figures are measured by ``make test`` (test ``model_accuracy``),
 and the measured values are listed in section 4.4 of the Sungrebe-OF
 Algorithm document.
 
+``dv/model/accuracy.py --textures N`` runs the four motions of the fixed set,
+at its size and settings, on N other textures, with the texture and noise
+seeds ``texture-sN`` and ``noise-sN``, and applies the targets of the fixed set
+to every scene. It runs in ``make perf`` (``accuracy_textures``, N = 12,
+about three minutes) and fails there, as a listed known issue, because the
+maximum passes 0.25 px in 8 of the 48 scenes, at pixels near the frame
+border (section 4.4 of the Sungrebe-OF Algorithm document).
+
 4.3 Engine endpoint error
 -------------------------
 

@@ -151,6 +151,9 @@ def main(argv=None):
                         help="translation step of --motion-range in px")
     parser.add_argument("--limit", type=float, default=RANGE_LIMIT,
                         help="largest translation of --motion-range in px")
+    parser.add_argument("--textures", type=int, default=0,
+                        help="run the motions of the fixed set on this many other textures instead, "
+                             "with texture and noise seeds texture-sN and noise-sN")
     parser.add_argument("--width", type=int, help="frame width of --motion-range")
     parser.add_argument("--height", type=int, help="frame height of --motion-range")
     args = parser.parse_args(argv)
@@ -159,11 +162,15 @@ def main(argv=None):
             parser.error("--step must be positive and --limit at least one step")
         return motion_range(args.step, args.limit, args.width, args.height)
 
-    runs = [(name, True) for name in FIXED_SET]
-    if not args.quick:
-        runs += [(name, False) for name in LISTED_SET]
+    runs = [(name, name, True, {}) for name in FIXED_SET]
+    if args.textures > 0:
+        # Same motions and settings as the fixed set, other textures and noise
+        runs = [(f"{name}/s{n}", name, True, {"texture_seed": f"texture-s{n}", "noise_seed": f"noise-s{n}"})
+                for n in range(args.textures) for name in FIXED_SET]
+    elif not args.quick:
+        runs += [(name, name, False, {}) for name in LISTED_SET]
     if args.scene:
-        runs = [(name, fixed) for name, fixed in runs if name in args.scene]
+        runs = [run for run in runs if run[1] in args.scene]
         if not runs:
             parser.error("no known scene selected")
 
@@ -172,11 +179,11 @@ def main(argv=None):
     print(HEADER)
     failed = 0
     passed = 0
-    for name, fixed in runs:
-        scene = scenes.get_scene(name)
+    for label, name, fixed, seeds in runs:
+        scene = scenes.with_overrides(scenes.get_scene(name), **seeds)
         if args.quick:
             scene = scenes.with_overrides(scene, width=QUICK_WIDTH, height=QUICK_HEIGHT)
-        meets = report(name, measure(scene), fixed)
+        meets = report(label, measure(scene), fixed)
         if fixed:
             passed += meets
             failed += not meets

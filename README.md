@@ -99,9 +99,10 @@ traffic figures are those of the default build (1280/8/3).
 | DRAM bytes per level-0 pixel, 16 iterations, each scene above | 48 | 42.87 to 43.29 | yes | `make perf` |
 | DRAM bytes per level-0 pixel, 8 iterations, translation | 14 | 11.38 | yes | `make perf` (perf_bytes_8_iters) |
 | Mean endpoint error of the model against float64, fixed scenes, 1280x800 | 0.03 px | 0.0049 to 0.0050 px | yes | `make test` (model_accuracy) |
-| Maximum endpoint error of the model against float64, same | 0.25 px | 0.063 to 0.142 px | yes | `make test` (model_accuracy) |
-| Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes | `make test` (acc_*_320x200) |
-| Endpoint error of the engine's own flow, fixed scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.063 to 0.142 px | yes | `make perf` (perf_acc_*) |
+| Maximum endpoint error of the model against float64, same four fixed scenes | 0.25 px | 0.063 to 0.142 px | yes, on the four fixed scenes only | `make test` (model_accuracy) |
+| Mean and maximum endpoint error of the model against float64, the four fixed motions on twelve other textures (48 scenes), 1280x800 | 0.03 / 0.25 px | mean 0.0048 to 0.0051 px; max 0.048 to 0.643 px, over 0.25 px in 8 scenes | mean yes, max no (known issues) | `make perf` (accuracy_textures) |
+| Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes, on the four fixed scenes | `make test` (acc_*_320x200) |
+| Endpoint error of the engine's own flow, fixed scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.063 to 0.142 px | yes, on the four fixed scenes | `make perf` (perf_acc_*) |
 | Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.97 % (963 of 973) and 99.09 % (1,202 of 1,213), every cover point hit | yes | `make coverage` |
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
@@ -217,6 +218,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Narrow-level rate | `cycles_64x64_three_levels` passes (19,845 cycles against the bound of 20,540 that the datasheet derives term by term in section 7.1). The read-slot turn-around is two cycles, the R and AR registers of the chip ports, stated in the microarchitecture (section 4) and counted in the bound. The bound holds only while every I2 row is filled once in each first pass, which the test checks, and while a four-beat line fill makes its round trip in at most the 128 cycles that the first-pass rate assumes, which it does not check. Computed outside the test lists on an earlier RTL and bound for the other full-rate one-level and three-level cases, it held for 23 of 25. It failed for `one_level_latency_300`, whose fills take over 300 cycles, and did not apply to `noise_three_levels`, whose first passes fill some I2 rows more than once. |
 | First cycle after reset | The reset tests (`reset_in_*`) make an APB access in the first cycle after reset ends and check that no AXI VALID rises and that the next job runs correctly, and `apb_reset_ends_transfer` ends a write by a one-cycle reset in its setup, first and second access cycle and reads in the first cycle after it. `reset_one_cycle` and `sgm_reset_one_cycle` (on three builds each) drive twelve one-cycle resets into running jobs with reads and writes outstanding, in every pass kind of the flow engine, read in the first cycle after each and check PREADY two cycles later, then match a job with the model. Their reset points lie on the timeline of a reference run, which later runs repeat because the bus model reseeds in reset. No AXI handshake can be made in that cycle, because the block issues no request before a job is pushed over APB. |
 | Fill wait and first-pass rate | A line fill waits at most one free AR cycle and a channel read at most three (microarchitecture, section 4), and the DMA checker asserts both in every simulation. The wait starts at a request inside the block and cannot be seen at the chip ports, so the top-level testbench does not check it. The testbench's line-fill length rule was not tried on an altered copy of the testbench (verification plan, section 5.4). The stated worst case of a first pass is `max(R, 128) / 8 + 1` cycles per pixel at a fill round trip of R cycles (interface datasheet, section 7). `first_pass_rough_flash_1280` measures 3.81, 2.24 and 1.45 cycles per pixel at levels 0, 1 and 2 and checks each against the bound at the round trip it measured at the port plus the 6 cycles of the warp unit (21.62, 21.75 and 23.00), a lower bound of the stated round trip because a fill's wait for the AR channel is not seen at the port. |
+| Maximum endpoint error on other textures | The maximum endpoint error against float64 (0.25 px) holds on the four fixed scenes but not with every texture. With the same four motions and settings on twelve other textures (`make perf`, `accuracy_textures`, listed in `dv/known_issues.txt`), the model's maximum passes the limit in 8 of 48 scenes, at 0.251 to 0.643 px (acc_translate with seeds 5, 6, 10 and 11, acc_rotate with 0 and 1, acc_mixed with 4 and 7), while the mean stays at 0.0048 to 0.0051 px. Every pixel over the limit lies within 8 px of the frame border, where the brightness constraint is poorly conditioned: with an 8 px border left out, the largest maximum is 0.041 px. Rounding the flow to its 7 fraction bits alone (the quantization floor) passes the limit in five of the 48 scenes, at up to 0.628 px. These 48 scenes were run on the model only; the engine's flow matches the model word for word in every top-level test. The algorithm document gives the figures (section 4.4). |
 | Pyramid input rate | A pyramid stage spends one or two extra slots per row, so level 0 is taken at 0.992 to 0.9995 pixel per clock (pyramid unit tests). |
 | Mutant waiver | M09 (the reset value of a configuration register of the warp unit) is waived with its reason in the table. M19, M25, M28 and M33 are proved equivalent by eqy. Six rows left the table because their lines are gone (M02, M10, M16, M17, M20, M34), and six were drawn to replace them. |
 | Formal scope | The stage-array proofs compare tag bits only and cover one configuration (16 x 3 frame, NUM_STAGES 2), and they do not prove that a later pass gets the credit it needs to drain. Their harness assumes no two pass starts in consecutive cycles and no beat or stream element in the cycle of the registered start, which the simulation twins do not assume. The read-cache proof covers the warp tag stage alone at MAX_WIDTH 128 with a latency FIFO of two entries and at most two fills outstanding, the rest of the unit replaced by small models; deeper FIFOs and more fills run in simulation only. The three faults planted in the stage array to show that the proofs can fail were each run on a copy of the current stage, and each makes its proof fail in the induction step (verification plan, section 8.7). |
