@@ -466,7 +466,6 @@ module sgof_seq
       SeqWindow: begin
         state_d     = SeqRun;
         start_d     = 1'b1;
-        cfg_d       = cfg_next;
         cmd_valid_d = used_q;
         done_wait_d = used_q & DoneMask;
       end
@@ -543,12 +542,16 @@ module sgof_seq
 
     // No pass is launched after a failure. The DMA refuses commands under
     // stop, so a command not yet taken is withdrawn rather than held. The
-    // pass configuration changes only between passes, when no beat is left
-    // in the datapath, so it may take its next value in a failure cycle. The
     // schedule registers are set again at the next job.
     if (fail_now || fail_taken_q) begin
       start_d     = 1'b0;
       cmd_valid_d = '0;
+    end
+
+    // The next pass configuration is loaded only with the pass start, so a
+    // start that a failure cancels leaves the configuration as it was
+    if (start_d) begin
+      cfg_d = cfg_next;
     end
   end
 
