@@ -106,9 +106,11 @@ endif
 # BC hold into a line RAM macro by 2.5 and 1.8 ps, because the extraction
 # after detailed routing took more than the 10 ps margin from estimates that
 # had met it, and the pyramid unit's layout of its current RTL missed by
-# 4.6 ps the same way. These units repair hold once more after detailed
-# routing, on the extracted parasitics. Only they read the block.
-ifneq ($(filter $(SGOF_UNIT),pyr grad iter_stage),)
+# 4.6 ps the same way. The sequencer's layout of its current RTL missed BC
+# hold by 0.31 ps between two of its flops, with no macro. These units repair
+# hold once more after detailed routing, on the extracted parasitics. Only
+# they read the block.
+ifneq ($(filter $(SGOF_UNIT),pyr seq grad iter_stage),)
 export POST_DETAIL_ROUTE_TCL         = $(SGOF_ROOT)/syn/post_route_hold.tcl
 export SGOF_POST_ROUTE_HOLD_MARGIN   = 5
 endif
