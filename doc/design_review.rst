@@ -15,7 +15,7 @@ case could show were kept. A second review of the
 plan added four cases (SR-1 to SR-4). The change of the pyramid storage
 format and of the read cache was reviewed the same way (PF-1 to PF-5), and
 faults found while closing and laying out the design are listed with them
-(CL-1 to CL-18). The findings, their fixes and the test or run that covers each are
+(CL-1 to CL-19). The findings, their fixes and the test or run that covers each are
 listed below.
 
 .. list-table::
@@ -403,3 +403,21 @@ listed below.
        missing by 4.57 ps before the repair, by 0.02 ps.
      - ``make pnr``: pyramid unit, gradient unit and iteration stage
        (layout table)
+   * - CL-19
+     - A 31x31 two-level job on the 320/4/2 build, with CTRL.ABORT written
+       1,229 cycles after the push, so that the abort reaches the sequencer
+       in the cycle in which it launches the first pass after the pyramid
+       pass. The failure cancelled the pass start but the sequencer still
+       loaded the next pass configuration, so the datapath saw a new
+       configuration with no start, and the pyramid checker, whose expected
+       count follows the configuration, failed (a_count_max). The same
+       happened on 1280/8/3 with 61x61 jobs.
+     - medium
+     - The pass configuration is loaded only when the start stands after
+       the failure override. The sequencer checker now asserts that the
+       configuration changes only with a start, apart from its kind turning
+       to none.
+     - ``make test``: ``abort_pass_window_320_4_2`` (an abort in each of the
+       16 cycles before every end of a quiet gap of the bus, with the
+       checkers on, then the job matched with the model); ``make pnr``:
+       sequencer (layout table)

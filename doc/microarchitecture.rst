@@ -67,9 +67,10 @@ product.
 
 The sequencer runs the passes of a job in order and never overlaps them. At
 the start of a pass it broadcasts ``pass_cfg_t`` with a one-cycle ``start``
-and sends one command to each channel the pass uses. Between passes and
-while idle ``cfg.kind`` is ``PassNone`` and the other fields keep their
-values. After a failure the kind is kept until the ``flush`` cycle, because
+and sends one command to each channel the pass uses. The configuration is
+loaded only with that start, so a start that a failure cancels leaves it as
+it was. Between passes and while idle ``cfg.kind`` is ``PassNone`` and the
+other fields keep their values. After a failure the kind is kept until the ``flush`` cycle, because
 the datapath still holds beats during the drain. The pass ends when every
 read command has delivered its last element and every write command has
 received the B response of its last burst, each signalled by one ``done``
@@ -1113,7 +1114,8 @@ because the stop path from a failing R beat takes four of the five cycles of
 the quiet window of the interface datasheet (two to the error report of the
 DMA unit, one here and one in the DMA unit to act on stop, section 4), which
 leaves one cycle to spare. They reach only stop, the failure report, the
-command valids and the pass start in that cycle, and the schedule turns to the drain a cycle later from registers, with the result and
+command valids, the pass start and the load of the pass configuration in
+that cycle, and the schedule turns to the drain a cycle later from registers, with the result and
 the failing address. An abort reaches the sequencer two cycles after the
 register unit accepts it, when the sequencer may already have completed the
 job or met an error, so the register unit itself records ABORTED for an abort

@@ -770,6 +770,16 @@ passing simulation, and the test fails if the script fails or is missing.
        SLVERR on R and of a SLVERR and a DECERR on B (section 5.6)
      - ``push_sweep_across_start``, ``abort_sweep_across_completion``,
        ``failure_latch_sweep_*``
+   * - Abort at every pass start
+     - a reference run of a 31x31 two-level job on the 320/4/2 build marks
+       the cycles in which no burst is outstanding or requested, and an
+       abort is written in each of the 16 cycles before the end of every
+       quiet gap of at least 8 cycles, which covers the cycle in which the
+       sequencer launches each pass. Every run ends ABORTED with its record
+       at most nine cycles after the last R beat or B handshake or eleven
+       after the abort write, whichever is later, with the checkers on, and
+       the job then runs DONE and matches the model
+     - ``abort_pass_window_320_4_2``
    * - Interrupts
      - enable, mask, W1C
      - ``interrupts``

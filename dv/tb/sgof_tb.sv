@@ -3237,6 +3237,110 @@ module sgof_tb;
     end
   endtask
 
+  // Aborts around each pass start. A reference run marks the cycles in which
+  // no burst is outstanding or requested. Traffic resumes after such a gap at
+  // the start of each pass, so an abort is written in each of the
+  // WindowReach cycles before every gap end, which covers the cycle in which
+  // the sequencer launches the pass. Each run must end ABORTED with its
+  // record at most nine cycles after the last R beat or B handshake or
+  // eleven after the abort write, whichever is later, with the bound
+  // checkers on. The job then runs to its end and is matched with the model.
+  localparam int unsigned WindowReach = 16;
+  localparam int unsigned WindowRuns  = 320;
+  localparam int unsigned WindowGap   = 8;
+
+  bit              window_log = 1'b0;
+  bit              window_quiet[longint unsigned];
+  longint unsigned window_last_end = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if ((rvalid && rready) || (bvalid && bready)) window_last_end = u_mem.cycle;
+      if (window_log) begin
+        window_quiet[u_mem.cycle] = u_mem.outstanding_reads() == 0 && u_mem.outstanding_writes() == 0 && !arvalid
+            && !awvalid;
+      end
+    end
+  end
+
+  task automatic test_abort_pass_window();
+    /* verilator no_inline_task */
+    longint unsigned push_access;
+    longint unsigned reference;
+    longint unsigned offsets[$];
+    longint unsigned abort_cycle;
+    longint unsigned completion;
+    longint unsigned bound;
+    int unsigned     quiet_run;
+    int unsigned     gap_ends;
+    bit              want[longint unsigned];
+    string           what;
+    load_case();
+
+    // Reference run
+    window_quiet.delete();
+    window_log = 1'b1;
+    race_start(desc[DTag][15:0], push_access);
+    wait_record();
+    window_log = 1'b0;
+    expect_record(desc[DTag][15:0], ResDone, 32'h0, "pass window, reference");
+    reference = push_access + cpl_cycles;
+
+    // Offsets before each gap end
+    quiet_run = 0;
+    gap_ends  = 0;
+    for (longint unsigned c = push_access + 1; c < reference; c++) begin
+      if (!window_quiet.exists(c)) $fatal(1, "pass window: cycle %0d of the reference run was not logged", c);
+      if (window_quiet[c]) begin
+        quiet_run++;
+      end else begin
+        if (quiet_run >= WindowGap && c - push_access > WindowReach) begin
+          $display("pass window: %0d quiet cycles end %0d cycles after the push", quiet_run, c - push_access);
+          gap_ends++;
+          for (longint unsigned k = c - push_access - WindowReach; k < c - push_access; k++) want[k] = 1'b1;
+        end
+        quiet_run = 0;
+      end
+    end
+    foreach (want[k]) if (k >= 4 && push_access + k + 2 < reference) offsets.push_back(k);
+    $display("pass window: %0d gap ends, %0d aborts, reference completion %0d cycles after the push", gap_ends,
+             offsets.size(), cpl_cycles);
+    if (gap_ends < 2) $fatal(1, "pass window: %0d gap ends in the reference run, the case needs passes", gap_ends);
+    if (offsets.size() > WindowRuns) $fatal(1, "pass window: %0d aborts, past the %0d of the watchdog budget",
+                                            offsets.size(), WindowRuns);
+
+    // Aborts
+    foreach (offsets[i]) begin
+      what = $sformatf("pass window, abort %0d cycles after the push", offsets[i]);
+      window_last_end = 0;
+      race_start(desc[DTag][15:0], push_access);
+      write_at(RegCtrl, CtrlAbort, push_access + offsets[i], ExpectOkay, what);
+      abort_cycle          = ctrl_access_cycle;
+      u_mem.quiet_from_ext = abort_cycle + u_mem.quiet_slack;
+      wait_record();
+      expect_idle_bus(what);
+      pop_record();
+      if (cpl_info[15:0] !== desc[DTag][15:0] || int'(cpl_info[18:16]) != ResAborted || cpl_addr !== 32'h0) begin
+        $fatal(1, "%s: record tag 0x%04h result %0d address 0x%08h, expected ABORTED", what, cpl_info[15:0],
+               cpl_info[18:16], cpl_addr);
+      end
+      completion = push_access + cpl_cycles;
+      bound      = window_last_end + 9 > abort_cycle + 11 ? window_last_end + 9 : abort_cycle + 11;
+      if (completion > bound) begin
+        $fatal(1, "%s: record in cycle %0d, abort in cycle %0d, last R beat or B handshake in cycle %0d", what,
+               completion, abort_cycle, window_last_end);
+      end
+      u_mem.quiet_from_ext = 0;
+    end
+
+    // The job after the aborts
+    reset_dut(4);
+    clocks(2);
+    reg_write(RegIrqEnable, 32'h1);
+    poison_expected();
+    run_job("pass window, job after the aborts");
+  endtask
+
   localparam int ActNone  = 0;
   localparam int ActPush  = 1;
   localparam int ActAbort = 2;
@@ -3451,6 +3555,7 @@ module sgof_tb;
       "apb_reset":           test_runs = 2;
       "push_start_sweep":    test_runs = 36;
       "abort_sweep":         test_runs = 6;
+      "abort_pass_window":   test_runs = WindowRuns + 2;
       "failure_latch_sweep": test_runs = 23;
       default:               test_runs = 1;
     endcase
@@ -3477,6 +3582,7 @@ module sgof_tb;
       "apb_reset":           test_apb_reset();
       "push_start_sweep":    test_push_start_sweep();
       "abort_sweep":         test_abort_sweep();
+      "abort_pass_window":   test_abort_pass_window();
       "failure_latch_sweep": test_failure_latch_sweep();
       default:               $fatal(1, "tb: unknown test '%s'", test_name);
     endcase

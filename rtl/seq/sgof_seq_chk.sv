@@ -115,15 +115,19 @@ module sgof_seq_chk
   a_none_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !busy |-> (cfg.kind == PassNone));
 
-  // The cycle after a reset looks back into it, so look-backs wait a cycle
+  // The configuration is loaded only with a start. Between starts only its
+  // kind changes, to none at the end of a pass or at the flush. The cycle
+  // after a reset looks back into it, so look-backs wait a cycle.
+  pass_cfg_t cfg_rest;
+
+  always_comb begin
+    cfg_rest      = cfg;
+    cfg_rest.kind = PassNone;
+  end
+
   a_cfg_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
-      rst_ni
-  ) && !start && (cfg.kind != PassNone) && ($past(
-      cfg.kind
-  ) != PassNone) |-> $stable(
-      cfg
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      $past(rst_ni) && !start |-> $stable(cfg_rest) && ($stable(cfg.kind) || (cfg.kind == PassNone)));
 
   a_flush_after_stop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush |-> stop && idle);
