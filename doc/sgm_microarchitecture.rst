@@ -245,14 +245,14 @@ without placement or wires. The figures are listed below.
 Build         Cells    Macros  Macro outline   Worst slack / TNS    Under
                                                (slow corner)        208 ps
 ============  =======  ======  ==============  ===================  ========
-1280 / 128    364,940  732     199,130 um2     +664.5 ps / 0        0
-320 / 64      255,714  170     32,105 um2      +655.3 ps / 0        0
+1280 / 128    364,978  732     199,130 um2     +664.5 ps / 0        0
+320 / 64      255,454  170     32,105 um2      +655.3 ps / 0        0
 ============  =======  ======  ==============  ===================  ========
 
-Of the default build's cells, the aggregator holds 153,579 and 528 macros,
+Of the default build's cells, the aggregator holds 153,480 and 528 macros,
 the cost unit 77,770, the census unit 39,245 and 180 macros, the DMA unit
 41,113 and 16 macros, the select unit 31,089 and 8 macros, the sequencer
-11,534 and the register unit 9,850. Before the path RAMs were built of
+11,671 and the register unit 9,850. Before the path RAMs were built of
 registered parts, their address and data fanned out to 340 macro pins per
 RAM, and the default build missed the clock by 9,322 ps. The 640/64 and
 1920/128 builds were not synthesized, and no stereo build has been placed or

@@ -192,7 +192,7 @@ that measured it.
 | Valid non-occluded pixels more than 1 px from the truth, same | at most 5 % | 0.00 to 1.47 % | yes | `make test` (sgm_quality_1280) |
 | Mean absolute error of valid non-occluded pixels, same | at most 0.35 px | 0.128 to 0.233 px | yes | `make test` (sgm_quality_1280) |
 | Same three figures at 320x200, NDISP 64 | as above | box scene 0.412 px mean error, others met | no (known issues) | `make test` (sgm_quality_320) |
-| Cells, RAM macros and macro outline area, default build 1280/128 | | 364,940 cells, 732 macros, 199,130 um2 | | `make synth` |
+| Cells, RAM macros and macro outline area, default build 1280/128 | | 364,978 cells, 732 macros, 199,130 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +664.5 ps, no endpoint under 208 ps | yes | `make synth` |
 | Proofs on a formal-only build below the product range (32 wide, NDISP 32, heights 8 and 9): row A reads from each path RAM the words the B row above wrote, row B reads from each skew buffer the words row A wrote, every pixel leaves its write stream once in raster order | | k-induction at depths 12 and 20, all pass; a cover reaches the end of a job | yes | `make formal` |
 | Mutants: 30 one-line faults in the stereo table | | 25 killed, 5 proved equivalent by eqy, none waived | yes | `make mutants` |
