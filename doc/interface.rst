@@ -252,8 +252,9 @@ the B handshake. A burst may still start in the five cycles after the failing
 response or the abort write, and from the sixth cycle on none starts. The job
 waits for every outstanding burst (an issued write burst always completes its
 W beats), clears the datapath and writes its completion record. The record is
-written at most nine cycles after the job's last R beat or B handshake, or
-after the cycle in which the failure is latched if that is later.
+written at most nine cycles after the job's last R beat or B handshake or
+after the latch of an error response, and at most eleven cycles after the
+write of an abort, whichever is latest.
 
 An invalid job issues no memory traffic. Its completion record is written
 seven cycles after the start when a field breaks a constraint (cycle count 8),
