@@ -397,7 +397,8 @@ listed below.
      - medium
      - A hold repair on the extracted parasitics after detailed routing,
        with incremental routing of the touched nets, in a block of the flow
-       configuration that only these two units and the pyramid unit read.
+       configuration that only these two units, the pyramid unit and the
+       sequencer read.
        The gradient unit then meets BC hold by 4.67 ps, the iteration stage
        by 5.06 ps and the pyramid unit, laid out again after CL-17 and
        missing by 4.57 ps before the repair, by 0.02 ps.

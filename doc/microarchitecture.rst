@@ -641,7 +641,7 @@ cells to the default build (426,567 before) and raised its setup slack from
 ==========================================  ==============================  ===========
 Figure                                      Result                          Make target
 ==========================================  ==============================  ===========
-Cells, default build                        438,640                         make synth
+Cells, default build                        439,416                         make synth
 RAM macros, default build                   171, 79,728 um2 outline         make synth
 Setup slack, default build, slow corner     +435.3 ps, no endpoint under    make synth
                                             208 ps
@@ -654,7 +654,7 @@ The unit layouts of the current RTL and constraint file are listed below,
 with slack in ps as read by ``syn/report.py`` and the peak memory of
 detailed routing. Each was laid out from the checkout of one commit, ab26b07
 for the router and the rest of the iteration unit, 1e48a0b for the register
-unit, 077a16c for the sequencer and 42b659c for the DMA and warp units,
+unit, c56c4a1 for the sequencer and 42b659c for the DMA and warp units,
 whose unit RTL files and constraint file are the same as today's. The
 gradient unit and the iteration stage were placed and routed to global
 routing from aeaa1a1 and routed from 7ceffed, the pyramid unit placed from
@@ -662,7 +662,7 @@ e2f2ad4 and routed from 290862c; these differ from today's files only in
 blocks of the flow configuration that the earlier units do not read. The
 flow configuration has blocks that only the DMA, warp, gradient and
 iteration stage units read (clock sink clusters and a 10 ps margin) and
-that only the pyramid, gradient and iteration stage units read (a hold
+that only the pyramid, sequencer, gradient and iteration stage units read (a hold
 repair after detailed routing, below). The layouts ran with one to
 six router threads, beside CI runs and other layouts.
 
@@ -674,7 +674,7 @@ route       2,107   0       +1052.5 / +15.9  +1240.5 / +3.8   2.6 GB   pass
 iter_rest   2,666   0       +976.2 / +17.0   +1233.0 / +3.9   1.8 GB   pass
 regs        13,774  0       +691.9 / +17.6   +768.4 / +2.2    4.8 GB   pass
 grad        20,905  6       +558.8 / +28.1   +1172.3 / +4.7   7.8 GB   pass
-seq         22,167  0       +528.3 / +13.1   +1001.1 / +2.4   7.5 GB   pass
+seq         22,533  0       +491.3 / +16.0   +993.5 / +5.0    8.3 GB   pass
 iter_stage  28,969  10      +466.3 / +31.6   +1194.4 / +5.1   10.6 GB  pass
 dma         53,818  23      +488.2 / +29.8   +656.2 / +3.3    20.6 GB  pass
 warp        48,532  56      +404.7 / +27.5   +1018.7 / +2.0   18.7 GB  pass
@@ -684,8 +684,8 @@ Every net of the nine is routed with no DRC violation, and both supply
 nets reach every cell. The pyramid unit's BC hold slack is +0.02 ps, a pass
 with no margin to spare. The register unit (2,155 um2 of cells) routed with one
 thread in a flow of 3.2 h, the gradient unit with two threads in 3.8 h and
-the sequencer (3,094 um2) with three threads in 1.5 h, of which detailed
-routing took 54 min.
+the sequencer (3,110 um2) with five threads in 0.48 h, of which detailed
+routing with the hold repair below took 21.5 min.
 
 The gradient unit and the iteration stage missed hold at BC into a line
 RAM macro in their earlier layouts: the gradient unit by 3.5 ps on a
@@ -710,7 +710,8 @@ review, CL-18).
 The second layout of each repairs hold once more after detailed routing, on
 the extracted parasitics (``syn/post_route_hold.tcl``, run by the flow's
 hook after detailed routing, in a block of the flow configuration that only
-the pyramid unit, the gradient unit and the iteration stage read). The
+the pyramid unit, the sequencer, the gradient unit and the iteration stage
+read). The
 script extracts the routed design, repairs every path under a 5 ps hold
 margin at either corner with hold buffers, legalizes them, routes the
 touched nets with incremental global routing and a second pass of the
@@ -731,6 +732,17 @@ it was then given the same repair after detailed routing, routed from the
 same placement. The script found 173 endpoints under the 5 ps margin,
 inserted 41 buffers and left +0.02 ps, and the step of detailed routing took
 25.1 min with four threads (12 min in the script) and peaked at 6.0 GB.
+
+The sequencer changed in the load of its pass configuration (design review,
+CL-19), so it was laid out again. With the flow configuration of its earlier
+layout it missed hold at BC by 0.31 ps between two of its own flops
+(``u_geom/level_height_o[28]`` to ``wr1_cmd.cmd[71]``, the capturing flop's
+clock 10.5 ps later than the launching one's), after the extraction of
+detailed routing; setup and WC hold were met. It was then given the same
+repair after detailed routing, in a second layout from the start. The script
+found 32 endpoints under the 5 ps margin, inserted 32 buffers and left
++5.04 ps, and the step of detailed routing took 21.5 min with five threads
+(7.6 min in the script) and peaked at 8.3 GB.
 
 The DMA unit passes on its second layout. Its first (12,911 um2 of cells)
 missed hold at BC by 13.76 ps (TNS -100.86 ps); its detailed routing ran

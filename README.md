@@ -112,7 +112,7 @@ traffic figures are those of the default build (1280/8/3).
 | Cycles of the 64x64 three-level job, rows under 256 bytes | 20,540 (derived bound) | 19,845 | yes | `make test` (cycles_64x64_three_levels) |
 | Motion range tracked, translation along x, 3 levels | | 6.5 px | | `make perf` (motion_range) |
 | Read rate of read channel 1 beside line fills | | 0.993 element per clock | | `make test` (all_with_fill) |
-| Cells, RAM macros and macro outline area, default build | | 438,657 cells, 171 macros, 79,728 um2 | | `make synth` |
+| Cells, RAM macros and macro outline area, default build | | 439,416 cells, 171 macros, 79,728 um2 | | `make synth` |
 | Setup slack at the slow corner, default build, after synthesis (ideal wires) | 208 ps (10 % of the period) | +435.3 ps, no endpoint under 208 ps | yes | `make synth` |
 | Unit layouts of the reduced build (320/2/3) | routed, no DRC, power grid connected, no negative slack at WC and BC | pass on the current RTL for all nine: pyramid unit, router, rest of the iteration unit, register unit, sequencer, DMA unit, warp unit, gradient unit and iteration stage; the least BC hold slack is +0.02 ps (pyramid unit) | yes | `make pnr` |
 | Setup slack of the worst path between two units, assembled design on the synthesized unit netlists, 150 um wires between units | 0 ps | +1,274.1 ps at WC, +1,681.2 ps at BC | yes | `make top_sta TOP_STA_STAGE=synth` |
@@ -120,9 +120,13 @@ traffic figures are those of the default build (1280/8/3).
 
 Every figure of the table was measured on the current RTL with the make
 target that it names, except the `make perf` and `make top_sta` figures,
-which were measured before the pyramid unit's level-height fix. That fix
-changes only the height of a level below a frame of 4095 rows, which no perf
-job uses. `make perf` ran with the simulation models built without C++
+which were measured before the pyramid unit's level-height fix and before
+the sequencer loaded its pass configuration only with the pass start. The
+fix changes only the height of a level below a frame of 4095 rows, which no
+perf job uses, and the load changes no cycle of a job that does not fail.
+The load adds a path inside the sequencer from its abort input to the
+configuration flops, which its layout meets with +826.7 ps against the port
+budget (microarchitecture, section 7.5). `make perf` ran with the simulation models built without C++
 optimization (`--opt=-O0`), which changes no cycle or byte count, and every
 perf run matched the model word for word (11 passed, 0 failed, 5,696 s with
 two workers). `make synth` fails when either default build has negative
@@ -131,9 +135,11 @@ both engines rest on its exit status.
 
 ## Release 1.0
 
-Release 1.0 of the optical-flow engine is the commit tagged `v1.0`. Its
-sign-off figures are listed below, each with the make target that measured
-it.
+Release 1.0 of the optical-flow engine is the commit tagged `v1.0`
+(f3215d4). Its sign-off figures are listed below, each with the make target
+that measured it. Since the release, the sequencer loads its pass
+configuration only with the pass start, so its layout was made again; the
+measured results above give the figures of the current RTL.
 
 | Check | Result | Make target |
 |---|---|---|
@@ -226,7 +232,7 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Quiet window after a failure | No burst may start from the sixth cycle after a failing response or an abort write (interface datasheet, section 4.2). The bus model checks this in every bus-error and abort run, and a test line may tighten the limit but not loosen it. With the limit tightened (`+quiet_slack`) in one set of runs outside CI, the listed tests at their own bus latencies left 3 cycles to spare on the R path, 2 on the B path and 2 on the abort path. At a bus latency of 1 the R path leaves 1 cycle, and two bus-error tests at that latency (`bus_error_r_slverr_l2_latency_1`, `bus_error_r_slverr_later_l0_latency_1`) are now listed. By the microarchitecture (section 4) the last burst after a failing R beat starts at the latest in the fourth cycle after it, one cycle inside the five, which is the case the two tests at a bus latency of 1 reach. The margin figures come from that one set of runs and are not a CI check. |
 | Length of the DMA top module | `sgof_dma.sv` holds 725 lines after the command registers were added, past the split at about 600 lines of logic that the house style sets. It has not been split. |
 | Assembled-design timing | The full run of `make top_sta` needs the routed netlist and parasitics of every unit, so it has not been made. On the synthesized unit netlists of the current RTL, with 150 um wires between units, no path between two units has negative setup at either corner (least slack +1,274.1 ps at WC, sequencer to warp unit; before the port changes it was -417.8 ps, sequencer to `pslverr_o`). A mixed run (`make top_sta TOP_STA_STAGE=mixed`) with the three routed units (router, pyramid unit, rest of the iteration unit) and the synthesized netlists of the rest gives, between two routed units, setup of at least +1,338.7 ps at WC and +1,670.3 ps at BC and hold of at least +80.0 ps at WC and +9.3 ps at BC. The run models the chip clock tree as balanced to the flop from which each unit takes its port delays (microarchitecture, section 7.2). Before that model it took the clock to every unit at the same time and gave -16.2 ps of hold at BC from the router into the pyramid unit, whose tree is deeper. Paths into or out of a synthesized unit miss hold by up to 2.4 ps at BC, because those netlists have no hold repair, and are not a layout result. A second mixed run with the sequencer, the DMA unit and the iteration stage routed gives, between the sequencer and the DMA unit, hold of at least +98.7 ps at WC and +17.8 ps at BC and setup of at least +1,148.4 ps at WC and +1,583.6 ps at BC. A third mixed run with the passing layouts of the DMA and warp units routed gives, between those two units, hold of at least +112.4 ps at WC and +25.4 ps at BC and setup of at least +1,276.4 ps at WC and +1,637.2 ps at BC; its paths into or out of a synthesized unit miss hold by up to 2.35 ps at BC, for the reason above. The routed netlists of the other units were not kept, so the three mixed runs cover different routed units, and no run has had every unit routed. |
-| Layout | `make pnr` passes on the current RTL and constraint file for all nine units of the reduced build (microarchitecture, section 7.4). The gradient unit and the iteration stage missed hold at BC into a line RAM macro after two layouts each with the earlier settings, and again with the clock sink clusters and 10 ps margin of the DMA and warp units (by 2.50 and 1.76 ps), because the extraction after detailed routing took more than the margin from paths that met it on the estimates. Their second layouts with those settings repair hold once more after detailed routing, on the extracted parasitics, and pass (BC hold +4.67 and +5.06 ps). The pyramid unit, laid out again after its level-height fix, missed by 4.57 ps and passes with the same repair, at +0.02 ps, with no margin to spare. The repair runs in a block of the flow configuration that only these three units read; the DMA and warp units pass without it and were not laid out again, so no single setting has been shown to serve every unit with macros. The repair routes the touched nets with a second pass of the detailed router in the same session, which took 12 to 26 min per unit. The three layouts were routed from the placement and global routing of their first layouts of this configuration. DMA unit: WC +488.2/+29.8 ps, BC +656.2/+3.3 ps, 20.6 GB in detailed routing with six threads. Warp unit: WC +404.7/+27.5 ps, BC +1018.7/+2.0 ps, 18.7 GB with seven threads; nine of its 58 macro clock pins hang from tree buffers up to 56.4 um away. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
+| Layout | `make pnr` passes on the current RTL and constraint file for all nine units of the reduced build (microarchitecture, section 7.4). The gradient unit and the iteration stage missed hold at BC into a line RAM macro after two layouts each with the earlier settings, and again with the clock sink clusters and 10 ps margin of the DMA and warp units (by 2.50 and 1.76 ps), because the extraction after detailed routing took more than the margin from paths that met it on the estimates. Their second layouts with those settings repair hold once more after detailed routing, on the extracted parasitics, and pass (BC hold +4.67 and +5.06 ps). The pyramid unit, laid out again after its level-height fix, missed by 4.57 ps and passes with the same repair, at +0.02 ps, with no margin to spare. The sequencer, laid out again after the change of its configuration load, missed BC hold by 0.31 ps between two of its own flops and passes with the same repair, at +5.04 ps. The repair runs in a block of the flow configuration that only these four units read; the DMA and warp units pass without it and were not laid out again, so no single setting has been shown to serve every unit with macros. The repair routes the touched nets with a second pass of the detailed router in the same session, which took 12 to 26 min per unit. The three layouts were routed from the placement and global routing of their first layouts of this configuration. DMA unit: WC +488.2/+29.8 ps, BC +656.2/+3.3 ps, 20.6 GB in detailed routing with six threads. Warp unit: WC +404.7/+27.5 ps, BC +1018.7/+2.0 ps, 18.7 GB with seven threads; nine of its 58 macro clock pins hang from tree buffers up to 56.4 um away. The gate-level job ran on the synthesized 320/2/1 netlist, not on a routed one. |
 | Stereo quality at 320x200 | `sgm_quality_320` measures the three quality figures of the bit-exact model on the four fixed scenes at 320x200 with NDISP 64, below the 1280x800 at which the targets are set. The box scene misses the mean-error figure (0.412 px against 0.35 px), because the left and upper paths carry the background's disparity up to six rows into the top of the box and the box's up to seven rows into the background below it. The test is listed in `dv/known_issues.txt`. Every scene meets all three targets at 1280x800 (`sgm_quality_1280`). |
 | Stereo window errors | A valid descriptor gives every stream a window that holds all of its rows, so no top-level test reaches WINDOW_ERROR. The window check of the channels is tested in the stereo DMA unit's tests (`sgm_window_error`) and by the flow engine's tests of the same channel modules. |
 | Stereo requests that meet | Abort and an error in one cycle, a push in the cycle a job starts with the queue full, a write-one-to-clear of IRQ_STATUS in the cycle its cause is set, and a pop with a new record are tested in the control unit tests against a stand-in of the DMA unit (`sgm_abort_sweep`, `sgm_push_at_start_sweep`, `sgm_irq`, `sgm_cpl_full`), not at the top level. Reset is tested at the top level during reads and during writes and in the first cycle after it, and in the setup, first and second access cycle of STATUS reads and TAG writes (`sgm_reset_one_cycle`), not in every APB cycle of every register. |
