@@ -1170,50 +1170,59 @@ full. ``max_width_1920`` runs the only rows of 1920 pixels at the top level,
 ``first_pass_rough_flash_1280``, ``model_accuracy`` and the four
 ``acc_*_320x200`` tests give the figures of sections 5.4, 4.2 and 4.3.
 
-The latest timed run of the checks is a ``.ci/run`` of the current RTL and
-testbench on a clean clone with an empty HOME, pinned with ``taskset`` to six
-of the eight cores of the build machine, so that ``nproc`` gave 6, with a
-second run pinned to the other two cores beside it. Its steps are listed
-below.
+The latest timed runs of the checks are two ``.ci/run`` runs of the current
+RTL and testbench, each on a clean clone with an empty HOME: one on all
+eight cores of the build machine, and then one alone, pinned with
+``taskset`` to two cores so that ``nproc`` gave 2 and every step ran two
+workers. Their steps are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 25 45
+   :widths: 22 22 22 34
 
    * - Step
-     - Measured
-     - Result
+     - Eight cores
+     - Two cores
+     - Result, both runs
    * - ``make lint``
-     - 23 s
+     - 25 s
+     - 22 s
      - passed
    * - ``make elab``
-     - 48 s
+     - 44 s
+     - 54 s
      - passed
    * - ``make test``
-     - 620 s; 54 model builds of 1,218 s and 528 runs of 1,965 s summed
-       over six workers
-     - 527 passed, 0 failed, and ``sgm_quality_320`` failed as a listed
+     - 500 s; 54 model builds of 1,176 s and 530 runs of 2,109 s summed
+       over eight workers
+     - 1,577 s
+     - 529 passed, 0 failed, and ``sgm_quality_320`` failed as a listed
        known issue
    * - ``make coverage``
+     - 9 s
      - 8 s
      - 31 and 4 passed
    * - ``make formal``
-     - 768 s
+     - 892 s
+     - 1,198 s
      - 24 passed
    * - ``make mutants``
-     - 369 s
+     - 335 s
+     - 682 s
      - 30 and 30 passed
+   * - whole run
+     - 30.2 min
+     - 59.0 min
+     - exit 0
 
 The project aims at about ten minutes for ``make lint``, ``make elab`` and
 ``make test`` together, about half an hour more for ``make coverage``,
 ``make formal`` and ``make mutants`` together, and the whole of CI within two
-hours on a 2-core machine. In the run above the first three took 11.5 min,
-just past their aim, and the other three took 19.1 min. The run on the other two cores, where ``nproc`` gave 2 and every step ran
-two workers, passed in 60.1 min: lint 18 s, elab 43 s, test 1,511 s,
-coverage 8 s, formal 1,259 s and mutants 763 s, with the same results. It
-is inside the two hours allowed on a 2-core machine, but the two cores were
-not a separate machine, so memory and cache were shared with the six-core
-run for its first 31 min.
+hours on a 2-core machine. On eight cores the first three took 9.5 min and
+the other three 20.6 min. On two cores the first three took 27.5 min, well
+past the ten-minute aim, and the whole run 59.0 min, inside the two hours.
+The two cores were part of the build machine, idle but for the run, not a
+separate 2-core machine.
 
 5.6 APB timing and requests placed by cycle
 -------------------------------------------
@@ -1501,9 +1510,9 @@ The runs are now kept by list folder and name.
    * - Figure
      - Measured
    * - lines
-     - 98.97 % (963 of 973)
+     - 98.97 % (962 of 972)
    * - branch arms
-     - 99.09 % (1,202 of 1,213)
+     - 99.09 % (1,204 of 1,215)
    * - cover points reached
      - every point, ``coverage: 31 passed, 0 failed``
 

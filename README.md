@@ -103,7 +103,7 @@ traffic figures are those of the default build (1280/8/3).
 | Mean and maximum endpoint error of the model against float64, the four fixed motions on twelve other textures (48 scenes), 1280x800 | 0.03 / 0.25 px | mean 0.0048 to 0.0051 px; max 0.048 to 0.643 px, over 0.25 px in 8 scenes | mean yes, max no (known issues) | `make perf` (accuracy_textures) |
 | Endpoint error of the engine's own flow, fixed scenes at 320x200 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.025 to 0.084 px | yes, on the four fixed scenes | `make test` (acc_*_320x200) |
 | Endpoint error of the engine's own flow, fixed scenes at 1280x800 | 0.03 / 0.25 px | mean 0.0049 to 0.0050, max 0.063 to 0.142 px | yes, on the four fixed scenes | `make perf` (perf_acc_*) |
-| Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.97 % (963 of 973) and 99.09 % (1,202 of 1,213), every cover point hit | yes | `make coverage` |
+| Line and branch-arm coverage of the shipped RTL over the `make test` simulations | 90 % | 98.97 % (962 of 972) and 99.09 % (1,204 of 1,215), every cover point hit | yes | `make coverage` |
 | Proofs: raster order and stage windows of the stage array (16 x 3 frame, NUM_STAGES 2), no referenced cache line overwritten (warp tag stage) | | k-induction, all pass, `formal: 13 passed, 0 failed` | yes | `make formal` |
 | Mutants: 30 one-line faults in the table | | 25 killed, 4 proved equivalent by eqy, 1 waived | yes | `make mutants` |
 | First-pass warp cycles per pixel in the warp unit, stated worst case 17 | | 1.05 (16-row random band), 2.95 (64-row band) | | `make test` (warp_rough_cycles, warp_rough_wide_cycles) |
@@ -240,5 +240,5 @@ reported there, but does not fail CI (`dv/known_issues.txt`).
 | Stereo physical design | The stereo default build and the 320/64 build are synthesized and meet the clock at the slow corner on ideal wires. The 640/64 and 1920/128 builds were not synthesized, and no stereo build has been placed or routed. The census line buffers are 20 RAMs of MAX_WIDTH/16 words, which tile into many small macros. |
 | Stereo formal scope | The stereo proofs cover one geometry (32 wide, NDISP 32, so two groups a pixel) with data cut to free values, and check addresses, enables and order, not data. The covers `sgm_read_cover` and `sgm_select_cover` take 20 and 40 minutes and run only in `make formal_long`, outside CI; the select harness's cover does not reach the end of a job, which only `sgm_job_cover` of the aggregator harness shows. Larger groups, widths and staging depths are checked in simulation only. |
 | Stereo DMA glue | The stereo DMA unit instantiates the flow engine's channel, arbiter and error modules, but its AXI glue (AR and AW arbitration, W order, B and R routing, reset gating) repeats about 200 lines of the flow engine's DMA top module, and its register unit repeats about 30 lines of the flow engine's APB timing. A shared module would change the flow engine's DMA and register units, so it was left for after the release. |
-| CI time | A `.ci/run` of the current RTL and testbench, on a clean clone with an empty HOME pinned to six of the eight cores of the build machine, passed in 30.6 min: lint 23 s, elab 48 s, test 620 s (527 passed, 0 failed; `sgm_quality_320` failed as a listed known issue), coverage 8 s (flow engine lines 98.97 % and branch arms 99.09 %, stereo engine 99.33 % and 99.30 %), formal 768 s (24 passed), mutants 369 s (30 passed in each table). Lint, elab and test took 11.5 min, past their ten-minute aim. A second run of the same commit, pinned to the other two cores so that `nproc` gave 2, passed in 60.1 min with the same results (lint 18 s, elab 43 s, test 1,511 s, coverage 8 s, formal 1,259 s, mutants 763 s), inside the two hours allowed on a 2-core machine. The two cores were not a separate machine, so memory and cache were shared with the six-core run for its first 31 min. |
+| CI time | A `.ci/run` of the current RTL and testbench on a clean clone with an empty HOME, on the eight cores of the build machine, passed in 30.2 min: lint 25 s, elab 44 s, test 500 s (529 passed, 0 failed; `sgm_quality_320` failed as a listed known issue), coverage 9 s (flow engine lines 98.97 % and branch arms 99.09 %, stereo engine 99.33 % and 99.30 %), formal 892 s (24 passed), mutants 335 s (30 passed in each table); lint, elab and test took 9.5 min. A second run of the same commit alone, pinned to two cores so that `nproc` gave 2, passed in 59.0 min with the same results (lint 22 s, elab 54 s, test 1,577 s, coverage 8 s, formal 1,198 s, mutants 682 s), inside the two hours allowed on a 2-core machine; there lint, elab and test took 27.5 min, past their ten-minute aim. The two cores were part of the build machine, not a separate machine. |
 
