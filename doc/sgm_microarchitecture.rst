@@ -2,9 +2,9 @@
 .. sgm_microarchitecture.rst : stereo engine units, schedule and RAMs
 .. =============================================================================
 
-==========================================
+===========================================
 Sungrebe-OF Stereo Engine Microarchitecture
-==========================================
+===========================================
 
 1 Block diagram
 ===============
